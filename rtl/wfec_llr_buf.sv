@@ -16,4 +16,96 @@ module wfec_llr_buf
     output logic       o_inject_taken
 );
 
+  localparam int unsigned HALVES = 2;
+
+  llr_req_t ram_req[HALVES][LLR_RAMS];
+  llr_rsp_t ram_rsp[HALVES][LLR_RAMS];
+  logic [LLR_RAMS-1:0] inject_ram;
+  logic [LLR_RAMS-1:0] ram_written;
+  logic [RAM_RD_LAT-1:0] port_half_r;
+  logic [RAM_RD_LAT-1:0] exec_half_r;
+  logic port_active;
+  logic exec_active;
+
+  // port multiplexers
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      for (int r = 0; r < LLR_RAMS; r++) begin
+        if (i_port_half == 1'(h)) begin
+          ram_req[h][r] = i_port_req[r];
+        end else if (i_exec_half == 1'(h)) begin
+          ram_req[h][r] = i_exec_req[r];
+        end else begin
+          ram_req[h][r] = '0;
+        end
+      end
+    end
+  end
+
+  // parity injection on the next write to the group
+  always_comb begin
+    for (int r = 0; r < LLR_RAMS; r++) begin
+      ram_written[r] = (ram_req[0][r].en && ram_req[0][r].we) ||
+          (ram_req[1][r].en && ram_req[1][r].we);
+      inject_ram[r] = (i_inject_group == ram_group_e'(GRP_LLR_SYS + 4'(r)));
+    end
+  end
+
+  assign o_inject_taken = |(inject_ram & ram_written);
+
+  // rams
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    for (genvar r = 0; r < LLR_RAMS; r++) begin : g_ram
+      wfec_ram_sp #(
+          .DEPTH (LLR_WORDS),
+          .UNITS (LLR_ENTRIES),
+          .UNIT_W(LLR_W)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (ram_req[h][r].en),
+          .i_we   (ram_req[h][r].we),
+          .i_addr (ram_req[h][r].addr),
+          .i_wmask(ram_req[h][r].wmask),
+          .i_wdata(ram_req[h][r].wdata),
+          .i_inject(inject_ram[r] && ram_req[h][r].we),
+          .o_rdata(ram_rsp[h][r].rdata),
+          .o_rerr (ram_rsp[h][r].rerr)
+      );
+    end
+  end
+
+  // response select follows the half of the request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_half_r <= '0;
+      exec_half_r <= '0;
+    end else begin
+      port_half_r <= {port_half_r[RAM_RD_LAT-2:0], i_port_half};
+      exec_half_r <= {exec_half_r[RAM_RD_LAT-2:0], i_exec_half};
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < LLR_RAMS; r++) begin
+      o_port_rsp[r] = ram_rsp[port_half_r[RAM_RD_LAT-1]][r];
+      o_exec_rsp[r] = ram_rsp[exec_half_r[RAM_RD_LAT-1]][r];
+    end
+  end
+
+  always_comb begin
+    port_active = 1'b0;
+    exec_active = 1'b0;
+    for (int r = 0; r < LLR_RAMS; r++) begin
+      port_active |= i_port_req[r].en;
+      exec_active |= i_exec_req[r].en;
+    end
+  end
+
+`ifndef SYNTHESIS
+  wfec_llr_buf_halves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (port_active && exec_active) |-> (i_port_half != i_exec_half));
+`endif
+
 endmodule

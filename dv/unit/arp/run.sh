@@ -1,0 +1,10 @@
+#!/bin/sh
+set -e
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+out=$root/build/arp_unit
+mkdir -p "$out"
+verilator --binary --timing --assert -j 2 -Wno-fatal --top-module tb_arp -Mdir "$out/obj" \
+  "$root/rtl/wfec_pkg.sv" "$root/rtl/wfec_arp.sv" "$root/dv/unit/arp/tb_arp.sv" >"$out/build.log" 2>&1 ||
+  { cat "$out/build.log"; exit 1; }
+"$out/obj/Vtb_arp" +seed="${1:-1}" | tee "$out/run.log"
+grep -q "arp unit test PASSED" "$out/run.log"
