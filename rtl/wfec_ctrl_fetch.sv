@@ -45,9 +45,6 @@ module wfec_ctrl_fetch
   localparam int unsigned BEAT_W = $clog2(DESC_BEATS);
   localparam logic [31:0] COUNT_MAX = '1;
 
-  // the descriptor stream carries no response code, so a failed fetch reports slverr
-  localparam logic [1:0] DESC_RESP = 2'b10;
-
   logic req_valid_r, req_valid_nxt;
   logic [SLOT_W-1:0] alloc_ptr_r, alloc_ptr_nxt;
   logic [SLOT_W-1:0] fill_ptr_r, fill_ptr_nxt;
@@ -57,6 +54,7 @@ module wfec_ctrl_fetch
   logic [SLOT_W:0] unfilled_r, unfilled_nxt;
 
   logic [SLOTS-1:0] valid_r, valid_nxt;
+  logic [SLOTS-1:0][1:0] resp_r, resp_nxt;
   logic [SLOTS-1:0] full_r, full_nxt;
   logic [SLOTS-1:0] err_r, err_nxt;
   logic [SLOTS-1:0] stop_r, stop_nxt;
@@ -119,6 +117,7 @@ module wfec_ctrl_fetch
     stop_nxt = stop_r;
     slot_nxt = slot_r;
     drain_nxt = drain_r;
+    resp_nxt = resp_r;
 
     // drain timers of stopped entries
     for (int s = 0; s < SLOTS; s++) begin
@@ -131,7 +130,10 @@ module wfec_ctrl_fetch
     // beats fill the entries in issue order
     if (i_desc_beat_valid) begin
       beat_nxt = beat_r + BEAT_W'(1);
-      if (i_desc_beat.err && !stop_r[fill_ptr_r]) err_nxt[fill_ptr_r] = 1'b1;
+      if (i_desc_beat.err && !stop_r[fill_ptr_r] && !err_r[fill_ptr_r]) begin
+        err_nxt[fill_ptr_r]  = 1'b1;
+        resp_nxt[fill_ptr_r] = i_desc_beat.resp;
+      end
       if (last_beat) begin
         full_nxt[fill_ptr_r] = 1'b1;
         fill_ptr_nxt = fill_ptr_r + SLOT_W'(1);
@@ -202,6 +204,10 @@ module wfec_ctrl_fetch
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    resp_r <= resp_nxt;
+  end
+
   // descriptor words, little endian, two per beat
   always_ff @(posedge i_clk) begin
     if (i_desc_beat_valid) begin
@@ -216,7 +222,7 @@ module wfec_ctrl_fetch
   assign o_head_slot = slot_r[pop_ptr_r];
   assign o_head_formed = err_r[pop_ptr_r] || stop_r[pop_ptr_r];
   assign o_head_err = err_r[pop_ptr_r] ? ERR_BUS : ERR_ABORT;
-  assign o_head_detail = err_r[pop_ptr_r] ? {2'b00, DESC_RESP, CLI_DESC} : 8'h00;
+  assign o_head_detail = err_r[pop_ptr_r] ? {2'b00, resp_r[pop_ptr_r], CLI_DESC} : 8'h00;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

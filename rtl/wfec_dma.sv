@@ -406,6 +406,7 @@ module wfec_dma
   assign o_desc_beat.data  = r_data_r;
   assign o_desc_beat.last  = rx_last;
   assign o_desc_beat.err   = r_resp_r[1];
+  assign o_desc_beat.resp  = r_resp_r;
 
   // write clients
   wfec_dma_wrc #(

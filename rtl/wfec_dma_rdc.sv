@@ -37,7 +37,7 @@ module wfec_dma_rdc
 
   localparam int unsigned CW = $clog2(DEPTH + 1);
   localparam int unsigned BURSTS_W = $clog2(AXI_MAX_RD + 1);
-  localparam int unsigned TAG_BITS = 2;
+  localparam int unsigned TAG_BITS = 3;
   localparam int unsigned BYTE_W = 8;
   localparam logic [LLR_W-1:0] LLR_MIN_RAW = {1'b1, {(LLR_W - 1) {1'b0}}};
 
@@ -102,7 +102,7 @@ module wfec_dma_rdc
   // receive
   assign push = i_rx_valid && !flushing_r && !flush;
   assign rx_word = raw_r ? i_rx_data : unpack_llr(i_rx_data);
-  assign rx_tag = {i_rx_last, i_rx_resp[1]};
+  assign rx_tag = {i_rx_last, i_rx_resp};
 
   // data and tag kept apart to hold each array within 4,096 bits
   wfec_fifo #(
@@ -139,8 +139,9 @@ module wfec_dma_rdc
 
   // deliver
   assign o_beat_valid = !data_empty && !flushing_r;
-  assign o_beat.last = beat_tag[1];
-  assign o_beat.err = beat_tag[0];
+  assign o_beat.last = beat_tag[2];
+  assign o_beat.err = beat_tag[1];
+  assign o_beat.resp = beat_tag[1:0];
   assign pop = o_beat_valid && i_beat_ready;
 
   // request state

@@ -245,6 +245,7 @@ package wfec_pkg;
     logic [AXI_DW-1:0] data;
     logic last;
     logic err;
+    logic [1:0] resp;
   } dma_rd_beat_t;
 
   // turbo step passed into the SISO with its write-back tag
