@@ -193,6 +193,10 @@ Accesses that meet
 
 * A ``DESC_TAIL`` write in the same cycle as a fetch decision is seen by the
   fetch logic in the next cycle. No doorbell is lost.
+* Firmware never moves ``DESC_TAIL`` backward. A write of the current
+  ``DESC_HEAD`` value while a fetch has been decided but ``DESC_HEAD`` has not
+  yet advanced gets ``o_pslverr``, because it would withdraw a descriptor that
+  is already being read.
 * A ``CPL_HEAD`` write in the cycle in which ``CPL_TAIL`` advances is applied.
   ``IRQ_STATUS[0]`` and the ring-space check use both new values from the next
   cycle on.
@@ -358,7 +362,8 @@ last beat of a write carries strobes for the ``n mod 8`` low bytes (all 8 when
 ``n`` is a multiple of 8), every other beat all 8. Descriptor reads are one
 4-beat burst and completion writes one 2-beat burst with all strobes.
 
-``o_rready`` and ``o_bready`` are high whenever the engine is out of reset. A
+``o_rready`` and ``o_bready`` rise in the cycle after the first edge with
+``i_rst_n`` high and then stay high until the next reset. A
 read burst is issued only when its beats can be accepted, and a write address
 only when every beat of its burst is ready to send, so the engine never stalls
 the R, W or B channels. At most four read bursts and two write bursts are
