@@ -1,0 +1,361 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import re
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from wfec_model import descriptor as dsc
+from wfec_model.channel import LLR_SCALE
+from wfec_model.job import (CLIENT_CPL, CLIENT_DESC, CLIENT_LOAD,
+                            CLIENT_OUT, JobResult, Memory, bus_error,
+                            completion_words, ring_slot, run_job)
+from wfec_model.params import conv_ncb, pick_arp, turbo_sizes
+from wfec_model.stimulus import (conv_codeword, info_bits,
+                                 llr_pattern, turbo_codeword)
+
+INPUT_BASE = 0x2000_0000
+OUTPUT_BASE = 0x3000_0000
+RECORD_BYTES = 256
+CRC_POLYS = {1: 0x1021, 2: 0x864CFB}
+CONV_POLYS = {0: (0o561, 0o753, 0), 1: (0o557, 0o663, 0o711)}
+CLIENTS = {'desc': CLIENT_DESC, 'load': CLIENT_LOAD, 'cpl': CLIENT_CPL,
+           'output': CLIENT_OUT}
+ALL_AVAILABLE = {'cc_dec': True, 'enc': True, 'harq': True}
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+def round8(n):
+    return -(-n // 8) * 8
+
+
+def pattern_bytes(count):
+    data = (0x5A + 37 * np.arange(count)) & 0xFF
+    return np.where(data == 0, 0xFF, data).astype(np.uint8).tobytes()
+
+
+class Allocator:
+    def __init__(self, base):
+        self.next = base
+
+    def take(self, count):
+        addr = self.next
+        self.next += round8(max(count, 1)) + 64
+        return addr
+
+
+class Job:
+    def __init__(self, index, spec):
+        self.index = index
+        self.spec = spec
+        self.words = None
+        self.result = None
+        self.expected = []
+        self.harq = None
+        self.harq_preload = b''
+        self.arp = None
+        self.bits = None
+        self.error = spec.get('bus_error')
+
+
+def apply_raw(words, raw):
+    words = list(words)
+    edits = []
+    for key, value in raw.items():
+        match = re.fullmatch(r'word([0-7])(_and|_or)?', key)
+        if not match:
+            raise ValueError(f'unknown raw override {key!r}')
+        order = {None: 0, '_and': 1, '_or': 2}[match.group(2)]
+        edits.append((order, int(match.group(1)), match.group(2),
+                      number(value)))
+    for _, w, kind, value in sorted(edits):
+        if kind is None:
+            words[w] = value
+        elif kind == '_and':
+            words[w] &= value
+        else:
+            words[w] |= value
+        words[w] &= 0xFFFFFFFF
+    return words
+
+
+def build_job(job, rng, memory, inputs, outputs, jobs):
+    spec = job.spec
+    shared = spec.get('harq_from')
+    earlier = None
+    if shared is not None:
+        if not 0 <= number(shared) < job.index:
+            raise ValueError(f'job {job.index}: harq_from must name an '
+                             'earlier job')
+        earlier = jobs[number(shared)]
+    op = dsc.OPCODES[spec['op']]
+    turbo = op in (dsc.TC_DEC, dsc.TC_ENC)
+    k = number(spec['k'])
+    cc_rate = number(spec.get('cc_rate', 1))
+    if turbo:
+        kn, _, _, ncb = turbo_sizes(k)
+    else:
+        ncb = conv_ncb(k, cc_rate)
+    e = number(spec.get('e', ncb))
+    rv_start = number(spec.get('rv_start', 0))
+    fields = dict(opcode=op, k=k, e=e, rv_start=rv_start)
+
+    if turbo:
+        p0, q = spec.get('p0'), spec.get('q')
+        if earlier is not None:
+            p0, q = earlier.arp
+        elif p0 is None or q is None:
+            picked_p0, picked_q = pick_arp(kn, rng)
+            p0 = picked_p0 if p0 is None else p0
+            q = picked_q if q is None else q
+        fields.update(p0=number(p0), q=[number(v) for v in q])
+        job.arp = (fields['p0'], fields['q'])
+    else:
+        g = spec.get('g', CONV_POLYS[cc_rate])
+        fields.update(cc_rate=cc_rate, g=[number(v) for v in g])
+
+    crc_len = number(spec.get('crc_len', 0))
+    crc_poly = number(spec.get('crc_poly', CRC_POLYS.get(crc_len, 0)))
+    if op == dsc.TC_DEC:
+        fields.update(max_iter=number(spec.get('max_iter', 8)),
+                      stop_on_crc=number(spec.get('stop_on_crc', 0)),
+                      crc_len=crc_len, crc_poly=crc_poly)
+        harq_en = number(spec.get('harq_en', 0))
+        fields.update(harq_en=harq_en,
+                      harq_first=number(spec.get('harq_first', 0)))
+    elif op == dsc.CC_DEC:
+        fields.update(max_iter=number(spec.get('max_iter', 2)))
+        harq_en = 0
+    else:
+        harq_en = 0
+
+    # input data, meaningful only for a job that a full build would accept
+    decoder = op in (dsc.TC_DEC, dsc.CC_DEC)
+    source_bytes = e if decoder else -(-k // 8)
+    out_bytes = -(-k // 8) if decoder else -(-e // 8)
+    fields.update(source=0, output=0)
+    if harq_en:
+        fields.update(harq=0)
+    usable = dsc.admission(dsc.pack(**fields), ALL_AVAILABLE) == 0
+    if usable and decoder:
+        if earlier is not None:
+            bits = earlier.bits
+        else:
+            bits = info_bits(k, crc_len if turbo else 0, crc_poly, rng)
+        job.bits = bits
+        if turbo:
+            cw = turbo_codeword(bits, k, fields['p0'], fields['q'],
+                                rv_start, e)
+        else:
+            cw = conv_codeword(bits, fields['g'][:2 + cc_rate], rv_start, e)
+        data = llr_pattern(spec.get('llr', 'awgn'), cw, k,
+                           float(spec.get('ebn0_db', 2.0)), rng)
+    elif usable:
+        data = rng.integers(0, 256, source_bytes, dtype=np.uint8).tobytes()
+    else:
+        data = rng.integers(0, 256, max(source_bytes, 1),
+                            dtype=np.uint8).tobytes()
+    source = inputs.take(len(data))
+    memory.write(source, data)
+    job.source = (source, data)
+
+    output = outputs.take(round8(out_bytes) + 8)
+    memory.write(output, pattern_bytes(round8(out_bytes) + 8))
+    job.output = (output, round8(out_bytes) + 8)
+    fields.update(source=source, output=output)
+
+    if harq_en:
+        if earlier is not None:
+            harq = earlier.harq[0]
+        else:
+            harq = outputs.take(ncb)
+            if fields['harq_first']:
+                job.harq_preload = pattern_bytes(ncb)
+            else:
+                job.harq_preload = rng.integers(0, 256, ncb,
+                                                dtype=np.uint8).tobytes()
+            memory.write(harq, job.harq_preload)
+        job.harq = (harq, ncb)
+        fields.update(harq=harq)
+
+    job.words = apply_raw(dsc.pack(**fields), spec.get('raw', {}))
+
+
+def hex_records(kind, addr, data):
+    lines = []
+    for offset in range(0, len(data), RECORD_BYTES):
+        chunk = data[offset:offset + RECORD_BYTES]
+        lines.append(f'{kind} {addr + offset:x} {chunk.hex()}')
+    return lines
+
+
+def descriptor_bytes(words):
+    return b''.join(w.to_bytes(4, 'little') for w in words)
+
+
+def generate(case, name='case'):
+    seed = number(case.get('seed', 1))
+    ring_log2 = number(case.get('ring_log2', 8))
+    ring = 1 << ring_log2
+    desc_base = number(case.get('desc_base', '0x10000000'))
+    cpl_base = number(case.get('cpl_base', '0x10100000'))
+    config = dict(dsc.DEFAULT_CONFIG, **case.get('config', {}))
+    axi = {'rd_latency': 20, 'wr_latency': 4, 'ar_stall': 0, 'aw_stall': 0,
+           'w_stall': 0, 'r_gap': 0, 'b_gap': 0, **case.get('axi', {})}
+    jobs = [Job(i, spec) for i, spec in enumerate(case['jobs'])]
+    if not jobs:
+        raise ValueError('case has no jobs')
+
+    memory = Memory()
+    inputs, outputs = Allocator(INPUT_BASE), Allocator(OUTPUT_BASE)
+    for job in jobs:
+        if job.spec.get('abort_after') is not None:
+            raise ValueError(f'job {job.index}: abort_after has no '
+                             'predictable completion and is not supported')
+        rng = np.random.default_rng([seed, job.index])
+        build_job(job, rng, memory, inputs, outputs, jobs)
+
+    # bus error ranges
+    errors = []
+    halt_at = None
+    for job in jobs:
+        if job.error is None:
+            continue
+        client = job.error['client']
+        resp = number(job.error.get('resp', 2))
+        slot = job.index % ring
+        if client == 'load':
+            lo, data = job.source
+            errors.append(('read', lo, lo + round8(len(data)), resp))
+        elif client == 'output':
+            lo, size = job.output
+            errors.append(('write', lo, lo + size, resp))
+        elif client == 'desc':
+            if any(j.index % ring == slot for j in jobs if j is not job):
+                raise ValueError(f'job {job.index}: descriptor slot {slot} '
+                                 'is reused, so its error range would hit '
+                                 'another job')
+            lo = desc_base + 32 * slot
+            errors.append(('read', lo, lo + 32, resp))
+        elif client == 'cpl':
+            if job.index != len(jobs) - 1:
+                raise ValueError('a completion bus error halts the engine, '
+                                 'so it must be on the last job')
+            lo = cpl_base + 16 * (job.index % ring)
+            errors.append(('write', lo, lo + 16, resp))
+            halt_at = job.index
+        else:
+            raise ValueError(f'job {job.index}: bus_error client {client!r} '
+                             'is not supported')
+        job.error = (client, resp)
+
+    # expected results in ring order
+    for job in jobs:
+        check = dsc.admission(job.words, config)
+        client = job.error[0] if job.error else None
+        if client == 'desc':
+            job.result = bus_error(CLIENT_DESC, job.error[1])
+        elif check:
+            job.result = JobResult(err_code=3, err_detail=check)
+        elif client == 'load':
+            job.result = bus_error(CLIENT_LOAD, job.error[1])
+        else:
+            job.result = run_job(job.words, memory, config)
+            if client == 'output':
+                job.result = bus_error(CLIENT_OUT, job.error[1])
+            else:
+                for addr, data in job.result.writes:
+                    memory.write(addr, data)
+        if job.result.err_code in (0, 3):
+            regions = [job.output] + ([job.harq] if job.harq else [])
+            job.expected = [(addr, memory.read(addr, size))
+                            for addr, size in regions]
+
+    lines = [f'# {name}: {len(jobs)} jobs, seed {seed}, '
+             f'llr = round(clip({LLR_SCALE:g} * 2y/sigma^2, -31, 31))']
+    lines.append(f'cfg {ring_log2:x} {desc_base:x} {cpl_base:x} '
+                 f'{number(case.get("wdog", 0)):x} '
+                 f'{number(case.get("irq_enable", 1)):x}')
+    lines.append('axi ' + ' '.join(f'{number(axi[key]):x}' for key in (
+        'rd_latency', 'wr_latency', 'ar_stall', 'aw_stall', 'w_stall',
+        'r_gap', 'b_gap')) + f' {seed:x}')
+    for kind, lo, hi, resp in errors:
+        lines.append(f'err {kind} {lo:x} {hi:x} {resp:x}')
+    for job in jobs:
+        lines += hex_records('mem', *job.source)
+        lines += hex_records('mem', job.output[0],
+                             pattern_bytes(job.output[1]))
+        if job.harq_preload:
+            lines += hex_records('mem', job.harq[0], job.harq_preload)
+
+    # posts, waits and checks, reusing ring slots only after completion
+    last = len(jobs) if halt_at is None else halt_at
+    batch = number(case.get('batch', 0))
+    chunk = min(batch, ring) if batch > 0 else ring
+    waited = 0
+    for start in range(0, len(jobs), chunk):
+        group = jobs[start:start + chunk]
+        need = min(start + len(group) - ring, last)
+        if need > waited:
+            lines.append(f'wait {need:x}')
+            lines += check_records(jobs[waited:need], ring_log2)
+            waited = need
+        for job in group:
+            slot = job.index % ring
+            lines += hex_records('mem', desc_base + 32 * slot,
+                                 descriptor_bytes(job.words))
+        tail = (start + len(group)) % (2 * ring)
+        lines.append(f'post {tail:x}')
+    if halt_at is not None:
+        lines.append('# completion write fails: halt with cause 1 expected')
+    lines.append(f'wait {last:x}')
+    lines += check_records(jobs[waited:last], ring_log2)
+    if halt_at is not None:
+        lines += out_records(jobs[halt_at])
+    limit = number(case.get('throughput_limit', 0))
+    if limit > 0:
+        lines.append(f'throughput {limit:x}')
+    return '\n'.join(lines) + '\n'
+
+
+def out_records(job):
+    lines = []
+    for addr, data in job.expected:
+        lines += hex_records('out', addr, data)
+    return lines
+
+
+def check_records(jobs, ring_log2):
+    lines = []
+    for job in jobs:
+        slot, phase = ring_slot(job.index, ring_log2)
+        opcode = dsc.field(job.words, 'opcode')
+        w0, w1, w3 = completion_words(slot, opcode, job.result, phase)
+        lines.append(f'cpl {slot:x} {w0:x} {w1:x} {w3:x}')
+        lines += out_records(job)
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('case')
+    parser.add_argument('-o', '--output', required=True)
+    args = parser.parse_args()
+    with open(args.case) as handle:
+        case = json.load(handle)
+    name = os.path.splitext(os.path.basename(args.case))[0]
+    text = generate(case, name)
+    os.makedirs(os.path.dirname(os.path.abspath(args.output)), exist_ok=True)
+    with open(args.output, 'w') as handle:
+        handle.write(text)
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,112 @@
+import pytest
+
+from gen_scenario import generate
+from wfec_model.crc import crc_pass
+from wfec_model.ratematch import unpack_bits
+
+
+def records(text):
+    return [line.split() for line in text.splitlines()
+            if line and not line.startswith('#')]
+
+
+def memory_of(recs, kind):
+    image = {}
+    for rec in recs:
+        if rec[0] == kind:
+            base = int(rec[1], 16)
+            for i, b in enumerate(bytes.fromhex(rec[2])):
+                image.setdefault(base + i, b)
+    return image
+
+
+CASE = {
+    'seed': 5, 'ring_log2': 1,
+    'jobs': [
+        {'op': 'TC_DEC', 'k': 200, 'crc_len': 2, 'stop_on_crc': 1,
+         'max_iter': 6, 'ebn0_db': 4.0},
+        {'op': 'TC_DEC', 'k': 200, 'raw': {'word3_or': '0x2000'}},
+        {'op': 'TC_DEC', 'k': 300, 'bus_error': {'client': 'load', 'resp': 3}},
+        {'op': 'CC_DEC', 'k': 100},
+        {'op': 'TC_DEC', 'k': 64, 'llr': 'zero', 'max_iter': 1},
+    ]}
+
+
+def test_records_and_ring_wrap():
+    recs = records(generate(CASE))
+    assert recs[0] == ['cfg', '1', '10000000', '10100000', '0', '1']
+    assert recs[1][0] == 'axi' and recs[1][-1] == '5'
+    errors = [r for r in recs if r[0] == 'err']
+    assert len(errors) == 1 and errors[0][1] == 'read' and errors[0][4] == '3'
+    lo, hi = int(errors[0][2], 16), int(errors[0][3], 16)
+    assert lo >= 0x2000_0000 and hi - lo == 912
+    posts = [r[1] for r in recs if r[0] == 'post']
+    waits = [r[1] for r in recs if r[0] == 'wait']
+    assert posts == ['2', '0', '1'] and waits == ['2', '3', '5']
+    cpl = [r[1:] for r in recs if r[0] == 'cpl']
+    words = [(int(a, 16), int(b, 16)) for _, a, b, _ in cpl]
+    assert [c[0] for c in cpl] == ['0', '1', '0', '1', '0']
+    assert [w >> 31 for w, _ in words] == [1, 1, 0, 0, 1]
+    assert [(w >> 12) & 15 for w, _ in words] == [0, 3, 1, 3, 0]
+    assert [d for _, d in words] == [0, 2, 0x31, 15, 0]
+    assert (words[0][0] >> 16) & 3 == 3
+    assert (words[4][0] >> 21) & 31 == 2
+
+
+def test_order_of_slot_reuse():
+    recs = records(generate(CASE))
+    kinds = [r[0] for r in recs]
+    second_post = [i for i, k in enumerate(kinds) if k == 'post'][1]
+    first_wait = kinds.index('wait')
+    desc = [i for i, r in enumerate(recs)
+            if r[0] == 'mem' and int(r[1], 16) < 0x1100_0000]
+    assert all(i < first_wait for i in desc[:2])
+    assert all(first_wait < i < second_post for i in desc[2:4])
+
+
+def test_expected_outputs():
+    text = generate(CASE)
+    recs = records(text)
+    out = memory_of(recs, 'out')
+    mem = memory_of(recs, 'mem')
+    desc = [bytes(mem[0x1000_0000 + i] for i in range(32))]
+    output = int.from_bytes(desc[0][24:28], 'little')
+    data = bytes(out[output + i] for i in range(25))
+    bits = unpack_bits(data, 200)
+    assert crc_pass(bits, 24, 0x864CFB)
+    padding = bytes(out[output + i] for i in range(25, 40))
+    assert padding == bytes(mem[output + i] for i in range(25, 40))
+    assert all(b != 0 for b in padding)
+    source = int.from_bytes(desc[0][20:24], 'little')
+    assert source >= 0x2000_0000 and output >= 0x3000_0000
+
+    # a rejected job keeps its preload, an erroring job is not compared
+    regions = [int(r[1], 16) for r in recs if r[0] == 'out']
+    assert len(regions) == 4
+    rejected = regions[1]
+    assert all(out[rejected + i] == mem[rejected + i] for i in range(40))
+
+
+def test_unsupported_cases():
+    with pytest.raises(ValueError):
+        generate({'jobs': [{'op': 'TC_DEC', 'k': 100, 'abort_after': 10}]})
+    with pytest.raises(ValueError):
+        generate({'jobs': [
+            {'op': 'TC_DEC', 'k': 100, 'bus_error': {'client': 'cpl'}},
+            {'op': 'TC_DEC', 'k': 100}]})
+
+
+def test_descriptor_error_record():
+    case = {'ring_log2': 3, 'jobs': [
+        {'op': 'TC_DEC', 'k': 100},
+        {'op': 'TC_DEC', 'k': 100, 'bus_error': {'client': 'desc', 'resp': 2}}]}
+    recs = records(generate(case))
+    assert ['err', 'read', '10000020', '10000040', '2'] in recs
+    cpl = [r for r in recs if r[0] == 'cpl']
+    assert cpl[1] == ['cpl', '1', f'{1 | 1 << 12 | 1 << 31:x}', '20', '0']
+
+
+def test_generation_is_deterministic():
+    assert generate(CASE) == generate(CASE)
+    other = dict(CASE, seed=6)
+    assert generate(other) != generate(CASE)
