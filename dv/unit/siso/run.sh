@@ -1,0 +1,20 @@
+#!/usr/bin/env bash
+# Unit test of wfec_siso against wfec_model: generate vectors, build, run.
+set -euo pipefail
+
+root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
+build="${root}/build/siso"
+seed="${SEED:-1}"
+mkdir -p "${build}"
+cd "${root}"
+
+python3 dv/unit/siso/gen_vectors.py --seed "${seed}" --out "${build}/vectors.txt"
+
+verilator --binary --timing --assert -j 2 \
+  -Wno-fatal -Wno-UNUSEDPARAM \
+  --Mdir "${build}/obj" --top-module tb_wfec_siso -o tb_wfec_siso \
+  rtl/wfec_pkg.sv rtl/wfec_ram_sp.sv rtl/wfec_ram_2p.sv \
+  rtl/wfec_siso_acs.sv rtl/wfec_siso_extr.sv rtl/wfec_siso.sv \
+  dv/unit/siso/tb_wfec_siso.sv
+
+"${build}/obj/tb_wfec_siso" +vectors="${build}/vectors.txt"
