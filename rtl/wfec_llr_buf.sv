@@ -31,10 +31,13 @@ module wfec_llr_buf
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
       for (int r = 0; r < LLR_RAMS; r++) begin
-        if (i_port_half == 1'(h)) begin
+        // both ports may name one half while one of them is idle
+        if (i_port_half == 1'(h) && i_port_req[r].en) begin
           ram_req[h][r] = i_port_req[r];
         end else if (i_exec_half == 1'(h)) begin
           ram_req[h][r] = i_exec_req[r];
+        end else if (i_port_half == 1'(h)) begin
+          ram_req[h][r] = i_port_req[r];
         end else begin
           ram_req[h][r] = '0;
         end

@@ -1,0 +1,264 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import hashlib
+import json
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+BUILD = ROOT / 'build' / 'tb'
+CASES = ROOT / 'dv' / 'tests' / 'cases'
+KNOWN = ROOT / 'dv' / 'tests' / 'known_failures.txt'
+GENERATOR = ROOT / 'dv' / 'model' / 'gen_scenario.py'
+FILELIST = ROOT / 'rtl' / 'wfec.f'
+
+TB_FILES = ['dv/tb/wfec_tb_pkg.sv', 'dv/tb/wfec_tb_apb_if.sv',
+            'dv/tb/wfec_tb_axi_mem.sv', 'dv/tb/wfec_tb_runner.sv',
+            'dv/tb/wfec_tb_directed.sv', 'dv/tb/wfec_tb_top.sv']
+SELFTEST_FILES = ['rtl/wfec_pkg.sv', 'dv/tb/wfec_tb_pkg.sv',
+                  'dv/tb/wfec_tb_axi_mem.sv', 'dv/tb/wfec_tb_selftest.sv']
+VERILATOR = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal',
+             '-Wno-WIDTHEXPAND', '-Wno-WIDTHTRUNC', '--timescale', '1ns/1ps',
+             '--build-jobs', '2']
+
+BUILTIN = ['builtin_regs', 'builtin_ring', 'builtin_irq', 'builtin_fatal',
+           'builtin_reset', 'builtin_admit']
+
+# scenario tests run again with a reset in mid-traffic, then from the start
+VARIANTS = {
+    'reset_mid_traffic': ('tc_b2b_halves', ['+reset_at=2500']),
+    'reset_during_load': ('tc_k4096', ['+reset_at=300']),
+}
+
+PACKAGE = ROOT / 'rtl' / 'wfec_pkg.sv'
+FEATURES = {'cc_dec': 'HAS_CC_DEC', 'enc': 'HAS_ENC', 'harq': 'HAS_HARQ'}
+
+DEFAULT_TIMEOUT = 900
+RESULT = re.compile(r'^RESULT (PASS|FAIL) ')
+
+
+def read_known():
+    known = {}
+    if not KNOWN.exists():
+        return known
+    for line in KNOWN.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith('#'):
+            continue
+        name, _, reason = line.partition(' ')
+        known[name] = reason.strip() or 'no reason given'
+    return known
+
+
+def rtl_files():
+    files = []
+    for line in FILELIST.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith('//') and not line.startswith('#'):
+            files.append(line)
+    return files
+
+
+def build_one(name, top, sources, extra):
+    out = BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
+    binary = out / name
+    command = VERILATOR + extra + ['--top-module', top, '-Mdir', str(out),
+                                   '-o', name] + sources
+
+    # skip verilating when no source and no option changed
+    digest = hashlib.sha256(' '.join(command).encode())
+    for path in sorted((ROOT / 'rtl').glob('*')) + [ROOT / s for s in sources]:
+        if path.is_file():
+            digest.update(path.name.encode())
+            digest.update(path.read_bytes())
+    stamp = out / 'stamp'
+    if binary.exists() and stamp.exists() and \
+            stamp.read_text() == digest.hexdigest():
+        return binary, None
+    log = out / 'build.log'
+    with open(log, 'w') as handle:
+        done = subprocess.run(command, cwd=ROOT, stdout=handle,
+                              stderr=subprocess.STDOUT)
+    if done.returncode != 0 or not binary.exists():
+        return None, log
+    stamp.write_text(digest.hexdigest())
+    return binary, None
+
+
+def build():
+    missing = [f for f in rtl_files() + TB_FILES + SELFTEST_FILES
+               if not (ROOT / f).exists()]
+    if missing:
+        print('build: missing ' + ', '.join(missing))
+        return None, None
+    # modules that the file list does not name yet are found by file name
+    tb, log = build_one('wfec_tb', 'wfec_tb_top', rtl_files() + TB_FILES,
+                        ['-y', 'rtl'])
+    if tb is None:
+        print(f'build: wfec_tb failed, see {log}')
+        return None, None
+    selftest, log = build_one('wfec_tb_selftest', 'wfec_tb_selftest',
+                              SELFTEST_FILES, [])
+    if selftest is None:
+        print(f'build: wfec_tb_selftest failed, see {log}')
+        return None, None
+    return tb, selftest
+
+
+def first_error(text):
+    for line in text.splitlines():
+        if 'ERROR' in line or '%Error' in line or 'Assertion failed' in line:
+            return line.strip()[:200]
+    return ''
+
+
+def simulate(binary, args, log, timeout):
+    start = time.monotonic()
+    try:
+        with open(log, 'w') as handle:
+            done = subprocess.run([str(binary)] + args, cwd=BUILD,
+                                  stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return 'TIMEOUT', f'no result after {timeout} s', time.monotonic() - start
+    seconds = time.monotonic() - start
+    text = Path(log).read_text(errors='replace')
+    verdicts = [m.group(1) for m in map(RESULT.match, text.splitlines()) if m]
+    if not verdicts:
+        if 'Assertion failed' in text:
+            return 'FAIL', first_error(text), seconds
+        return 'CRASH', f'exit {done.returncode}, no result line. ' + \
+            first_error(text), seconds
+    if verdicts[-1] == 'PASS' and done.returncode == 0:
+        return 'PASS', '', seconds
+    result_line = [l for l in text.splitlines() if RESULT.match(l)][-1]
+    detail = first_error(text) or result_line
+    return 'FAIL', detail, seconds
+
+
+def scenario(case):
+    path = CASES / f'{case}.json'
+    if not path.exists():
+        return None, 'MISSING', f'no case file {path.relative_to(ROOT)}'
+    if not GENERATOR.exists():
+        return None, 'MISSING', f'no generator {GENERATOR.relative_to(ROOT)}'
+    out = BUILD / f'{case}.scn'
+    done = subprocess.run([sys.executable, str(GENERATOR), str(path), '-o',
+                           str(out)], cwd=ROOT, capture_output=True,
+                          text=True)
+    if done.returncode != 0 or not out.exists():
+        lines = (done.stderr or done.stdout).strip().splitlines()
+        return None, 'GENFAIL', lines[-1] if lines else 'generator failed'
+    return out, None, None
+
+
+def missing_features(case):
+    # a case written for a larger configuration fails here, and the note says why
+    try:
+        wanted = json.loads((CASES / f'{case}.json').read_text()).get('config', {})
+        text = PACKAGE.read_text()
+    except (OSError, ValueError):
+        return ''
+    missing = []
+    for key, parameter in FEATURES.items():
+        match = re.search(rf'{parameter}\s*=\s*1\'b([01])', text)
+        if wanted.get(key) and match and match.group(1) == '0':
+            missing.append(f'{parameter} = 0')
+    return ', '.join(missing)
+
+
+def run_test(name, binaries, seed, timeout):
+    tb, selftest = binaries
+    common = ['+verilator+rand+reset+2', f'+verilator+seed+{seed}']
+    log = BUILD / f'{name}.log'
+    if name == 'tb_selftest':
+        return simulate(selftest, common, log, timeout)
+    if name in BUILTIN:
+        return simulate(tb, common + [f'+test={name}'], log, timeout)
+    case, extra = VARIANTS.get(name, (name, []))
+    started = time.monotonic()
+    scn, status, detail = scenario(case)
+    if scn is None:
+        return status, detail, time.monotonic() - started
+    status, detail, _ = simulate(
+        tb, common + ['+test=scenario', f'+scn={scn}'] + extra, log, timeout)
+    missing = missing_features(case)
+    if status != 'PASS' and missing:
+        detail = f'case needs a feature this build leaves out ({missing}). ' + detail
+    return status, detail, time.monotonic() - started
+
+
+def all_tests():
+    cases = sorted(p.stem for p in CASES.glob('*.json'))
+    return ['tb_selftest'] + BUILTIN + cases + sorted(VARIANTS)
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description='Build the Verilator testbench and run the test suite.')
+    parser.add_argument('tests', nargs='*', help='tests to run (default all)')
+    parser.add_argument('-j', '--jobs', type=int, default=2,
+                        help='parallel simulations (default 2)')
+    parser.add_argument('--seed', type=int, default=1,
+                        help='Verilator seed for random initial state')
+    parser.add_argument('--timeout', type=int, default=DEFAULT_TIMEOUT,
+                        help='seconds per test')
+    parser.add_argument('--list', action='store_true', help='list the tests')
+    args = parser.parse_args()
+
+    known_tests = all_tests()
+    if args.list:
+        print('\n'.join(known_tests))
+        return 0
+    tests = args.tests or known_tests
+    unknown = [t for t in tests if t not in known_tests]
+
+    BUILD.mkdir(parents=True, exist_ok=True)
+    binaries = build()
+    known = read_known()
+    results = {}
+    if binaries[0] is None:
+        for name in tests:
+            results[name] = ('CRASH', 'testbench did not build', 0.0)
+    else:
+        runnable = [t for t in tests if t not in unknown]
+        with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+            futures = {pool.submit(run_test, name, binaries, args.seed,
+                                   args.timeout): name for name in runnable}
+            for future in concurrent.futures.as_completed(futures):
+                name = futures[future]
+                results[name] = future.result()
+                report(name, results[name], known)
+    for name in unknown:
+        results[name] = ('MISSING', 'no such test', 0.0)
+        report(name, results[name], known)
+
+    passed = sum(1 for status, _, _ in results.values() if status == 'PASS')
+    failed = len(results) - passed
+    unlisted = [n for n, (status, _, _) in results.items()
+                if status != 'PASS' and n not in known]
+    print(f'{passed} passed, {failed} failed')
+    return 1 if unlisted or binaries[0] is None else 0
+
+
+def report(name, result, known):
+    status, detail, seconds = result
+    if status == 'PASS' and name in known:
+        line = f'PASS   {name} ({seconds:.1f} s), listed as a known failure ' \
+            'but passes now'
+    elif status == 'PASS':
+        line = f'PASS   {name} ({seconds:.1f} s)'
+    elif name in known:
+        line = f'KNOWN  {name} ({status}: {detail}) [{known[name]}]'
+    else:
+        line = f'{status:<6} {name} ({seconds:.1f} s): {detail}'
+    print(line, flush=True)
+
+
+if __name__ == '__main__':
+    sys.exit(main())

@@ -1,0 +1,391 @@
+module wfec_tb_runner
+  import wfec_pkg::*;
+  import wfec_tb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_irq,
+    wfec_tb_apb_if apb
+);
+
+  // the generator puts every buffer that a job may write at or above this address
+  localparam logic [31:0] OUTPUT_AREA = 32'h3000_0000;
+
+  wfec_tb_scenario scenario;
+  wfec_tb_scoreboard board = new;
+
+  // firmware view of the rings
+  int unsigned ring_log2 = RING_MAX_LOG2;
+  logic [31:0] desc_base = '0;
+  logic [31:0] cpl_base = '0;
+  logic [31:0] irq_enable = '0;
+  bit irq_mode = 1'b0;
+  bit enabled = 1'b0;
+  logic [PTR_W-1:0] cpl_head = '0;
+
+  // run state
+  bit posted = 1'b0;
+  longint unsigned first_post_cycle = 0;
+  longint unsigned last_post_cycle = 0;
+  longint unsigned progress_cycle = 0;
+  longint unsigned throughput_limit = 0;
+  longint unsigned throughput_end = 0;
+  bit throughput_seen = 1'b0;
+  bit halted = 1'b0;
+  bit hung = 1'b0;
+  bit consumer_stop = 1'b0;
+  bit consumer_running = 1'b0;
+  int unsigned spurious = 0;
+
+  // limits, changed by plusargs
+  int unsigned wait_limit = 300_000;
+  int unsigned poll_interval = 40;
+  int unsigned reset_at = 0;
+  int unsigned reset_cycles = 6;
+
+  initial begin
+    void'($value$plusargs("wait_limit=%d", wait_limit));
+    void'($value$plusargs("poll=%d", poll_interval));
+    void'($value$plusargs("reset_at=%d", reset_at));
+  end
+
+  function automatic logic [PTR_W-1:0] ptr_mask();
+    return PTR_W'((1 << (ring_log2 + 1)) - 1);
+  endfunction
+
+  function automatic int unsigned ring_size();
+    return 1 << ring_log2;
+  endfunction
+
+  // Runs the scenario, or with +reset_at=N resets the engine at the first cycle, N or more
+  // cycles after the first post, with a burst outstanding (or 1000 cycles later without one),
+  // and then runs the whole scenario again from its first record.
+  task automatic run_file(string path);
+    bit finished;
+    scenario = new;
+    if (!scenario.load(path)) return;
+    if (reset_at == 0) begin
+      execute();
+      return;
+    end
+
+    finished = 1'b0;
+    fork
+      begin
+        execute();
+        finished = 1'b1;
+      end
+      begin
+        wait (posted);
+        while (cycle < first_post_cycle + reset_at) @(posedge i_clk);
+        for (
+            int i = 0;
+            i < 1000 && wfec_tb_top.u_axi.read_queue.size() == 0 &&
+             wfec_tb_top.u_axi.writes_open == 0;
+            i++
+        )
+        @(posedge i_clk);
+      end
+    join_any
+    disable fork;
+    consumer_running = 1'b0;
+    if (finished) begin
+      fail($sformatf("scenario ended before the reset at %0d cycles after the first post", reset_at
+           ));
+      return;
+    end
+    note($sformatf(
+         "reset with %0d read and %0d write bursts outstanding",
+         wfec_tb_top.u_axi.read_queue.size(),
+         wfec_tb_top.u_axi.writes_open
+         ));
+    wfec_tb_top.reset_engine(reset_cycles, 1'b1);
+    apb.expect_reg(REG_STATUS, 32'h0, "STATUS after reset");
+    apb.expect_reg(REG_CTRL, 32'h0, "CTRL after reset");
+    apb.expect_reg(REG_DESC_HEAD, 32'h0, "DESC_HEAD after reset");
+    apb.expect_reg(REG_CPL_TAIL, 32'h0, "CPL_TAIL after reset");
+    apb.expect_reg(REG_RING_SIZE, 32'h8, "RING_SIZE after reset");
+    execute();
+  endtask
+
+  task automatic execute();
+    board.clear();
+    wfec_tb_top.u_axi.clear_errors();
+    wfec_tb_top.u_axi.clear_allowed();
+    wfec_tb_top.u_axi.set_hold_b(1'b0);
+    wfec_tb_top.u_axi.set_watch('0, '0);
+    ring_log2 = RING_MAX_LOG2;
+    irq_mode = 1'b0;
+    enabled = 1'b0;
+    cpl_head = '0;
+    posted = 1'b0;
+    halted = 1'b0;
+    hung = 1'b0;
+    throughput_limit = 0;
+    throughput_seen = 1'b0;
+    consumer_stop = 1'b0;
+    foreach (scenario.records[i]) begin
+      wfec_tb_record record;
+      record = scenario.records[i];
+      if (record.kind == "cpl")
+        board.add(record.line, int'(record.num[0]), record.num[1], record.num[2], record.num[3]);
+    end
+
+    fork
+      consumer();
+      throughput_monitor();
+    join_none
+
+    foreach (scenario.records[i]) begin
+      do_record(scenario.records[i]);
+      if (hung || halted) break;
+    end
+
+    // let stray traffic show itself, then take what is left in the ring
+    if (!hung) repeat (200) @(posedge i_clk);
+    consumer_stop = 1'b1;
+    while (consumer_running) @(posedge i_clk);
+    disable fork;
+    finish_checks();
+  endtask
+
+  task automatic do_record(wfec_tb_record record);
+    case (record.kind)
+      "cfg": do_cfg(record);
+      "axi":
+      wfec_tb_top.u_axi.configure(int'(record.num[0]), int'(record.num[1]), int'(record.num[2]),
+                                  int'(record.num[3]), int'(record.num[4]), int'(record.num[5]),
+                                  int'(record.num[6]), record.num[7]);
+      "err":
+      wfec_tb_top.u_axi.add_error(record.word == "write", record.num[0], record.num[1],
+                                  record.num[2]);
+      "mem": begin
+        foreach (record.bytes[i]) wfec_tb_top.u_axi.write_byte(record.num[0] + i, record.bytes[i]);
+        if (record.num[0] >= OUTPUT_AREA)
+          wfec_tb_top.u_axi.allow_writes(record.num[0], record.num[0] + record.bytes.size());
+      end
+      "post": do_post(record);
+      "wait": do_wait(record);
+      "out": do_out(record);
+      "throughput": throughput_limit = record.num[0];
+      "abort": begin
+        while (cycle < last_post_cycle + record.num[1]) @(posedge i_clk);
+        apb.write_ok(REG_ABORT, record.num[0]);
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic do_cfg(wfec_tb_record record);
+    logic [31:0] status;
+    if (enabled) begin
+      apb.write_ok(REG_CTRL, 32'h0);
+      enabled = 1'b0;
+      for (int i = 0; i < 10000; i++) begin
+        apb.read_ok(REG_STATUS, status);
+        if (!status[1]) break;
+      end
+    end
+    ring_log2  = int'(record.num[0]);
+    desc_base  = record.num[1];
+    cpl_base   = record.num[2];
+    irq_enable = record.num[4];
+
+    // completion ring is cleared before the rings are set up
+    wfec_tb_top.u_axi.fill(cpl_base, CPL_BYTES * ring_size(), 8'h00);
+    wfec_tb_top.u_axi.set_watch(cpl_base, cpl_base + CPL_BYTES * ring_size());
+    wfec_tb_top.u_axi.allow_writes(cpl_base, cpl_base + CPL_BYTES * ring_size());
+
+    apb.write_ok(REG_DESC_BASE, desc_base);
+    apb.write_ok(REG_CPL_BASE, cpl_base);
+    apb.write_ok(REG_RING_SIZE, ring_log2);
+    apb.write_ok(REG_WDOG_LIMIT, record.num[3]);
+    apb.write_ok(REG_IRQ_ENABLE, irq_enable);
+    cpl_head = '0;
+    irq_mode = irq_enable[IRQ_CPL];
+  endtask
+
+  task automatic do_post(wfec_tb_record record);
+    if (!enabled) begin
+      apb.write_ok(REG_CTRL, 32'h1);
+      enabled = 1'b1;
+    end
+    apb.write_ok(REG_DESC_TAIL, record.num[0]);
+    last_post_cycle = apb.last_cycle;
+    if (!posted) first_post_cycle = last_post_cycle;
+    posted = 1'b1;
+  endtask
+
+  task automatic do_wait(wfec_tb_record record);
+    progress_cycle = cycle;
+    while (board.compared < record.num[0] && !halted) begin
+      @(posedge i_clk);
+      if (cycle - progress_cycle > wait_limit) begin
+        fail($sformatf(
+             "no completion for %0d cycles while waiting for %0d (scenario line %0d)",
+             wait_limit,
+             record.num[0],
+             record.line
+             ));
+        report_state();
+        hung = 1'b1;
+        break;
+      end
+    end
+  endtask
+
+  task automatic do_out(wfec_tb_record record);
+    byte unsigned got[$];
+    foreach (record.bytes[i]) got.push_back(wfec_tb_top.u_axi.read_byte(record.num[0] + i));
+    board.compare_bytes(record.line, record.num[0], record.bytes, got);
+  endtask
+
+  task automatic report_state();
+    string names[6] = '{"STATUS", "DESC_HEAD", "DESC_TAIL", "CPL_TAIL", "IRQ_STATUS", "FATAL_INFO"};
+    logic [APB_AW-1:0] addrs[6] = '{
+        REG_STATUS,
+        REG_DESC_HEAD,
+        REG_DESC_TAIL,
+        REG_CPL_TAIL,
+        REG_IRQ_STATUS,
+        REG_FATAL_INFO
+    };
+    string text;
+    text = "";
+    foreach (names[i]) begin
+      logic [31:0] value;
+      bit err;
+      apb.read(addrs[i], value, err);
+      text = {text, $sformatf(" %s %h", names[i], value)};
+    end
+    note($sformatf("engine:%s CPL_HEAD %h", text, cpl_head));
+    note($sformatf(
+         "memory model: %0d reads and %0d writes outstanding, %0d B responses queued",
+         wfec_tb_top.u_axi.read_queue.size(),
+         wfec_tb_top.u_axi.writes_open,
+         wfec_tb_top.u_axi.resp_queue.size()
+         ));
+  endtask
+
+  // firmware side of the completion ring
+  task automatic consumer();
+    consumer_running = 1'b1;
+    while (!consumer_stop) begin
+      if (irq_mode) begin
+        @(posedge i_clk);
+        if (!i_irq) continue;
+      end else begin
+        repeat (poll_interval) @(posedge i_clk);
+      end
+      if (consumer_stop) break;
+      drain();
+    end
+    consumer_running = 1'b0;
+  endtask
+
+  task automatic drain();
+    logic [31:0] tail;
+    logic [31:0] status;
+    logic [31:0] info;
+    logic [31:0] addr;
+    logic [PTR_W-1:0] distance;
+    apb.read_ok(REG_CPL_TAIL, tail);
+    check(tail[31:PTR_W] == '0 && (tail & ~32'(ptr_mask())) == 0, $sformatf(
+          "CPL_TAIL %h has bits above the pointer", tail));
+    distance = (PTR_W'(tail) - cpl_head) & ptr_mask();
+    if (distance > ring_size()) begin
+      fail($sformatf(
+           "CPL_TAIL %h is %0d ahead of CPL_HEAD %h, more than the ring", tail, distance, cpl_head
+           ));
+      hung = 1'b1;
+      return;
+    end
+
+    if (distance == 0) begin
+      if (!irq_mode) return;
+      apb.read_ok(REG_IRQ_STATUS, status);
+      if (status[IRQ_FATAL]) begin
+        apb.read_ok(REG_FATAL_INFO, info);
+        apb.read_ok(REG_FATAL_ADDR, addr);
+        fail($sformatf(
+             "engine halted: cause %0d, pointer %h, address %h", info[3:0], info[16:8], addr));
+        apb.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_FATAL);
+        halted = 1'b1;
+      end else if (status[IRQ_ABORT_MISS]) begin
+        note("abort miss reported");
+        apb.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_ABORT_MISS);
+      end else if (!status[IRQ_CPL]) begin
+        spurious++;
+        if (spurious == 1000) fail($sformatf("o_irq stays high with IRQ_STATUS %h", status));
+      end
+      return;
+    end
+
+    spurious = 0;
+    for (int n = 0; n < int'(distance); n++) begin
+      int unsigned slot;
+      logic [31:0] base;
+      slot = int'(cpl_head) & (ring_size() - 1);
+      base = cpl_base + CPL_BYTES * slot;
+      board.compare_cpl(slot, wfec_tb_top.u_axi.read_word(base), wfec_tb_top.u_axi.read_word(
+                        base + 4), wfec_tb_top.u_axi.read_word(base + 8),
+                        wfec_tb_top.u_axi.read_word(base + 12));
+      cpl_head = (cpl_head + 1) & ptr_mask();
+    end
+    progress_cycle = cycle;
+    apb.write_ok(REG_CPL_HEAD, 32'(cpl_head));
+
+    // o_irq is registered, so it still shows the old level in the next cycle
+    if (irq_mode) repeat (2) @(posedge i_clk);
+  endtask
+
+  task automatic throughput_monitor();
+    wait (posted);
+    while (wfec_tb_top.u_axi.watch_ok < board.expected.size()) @(posedge i_clk);
+    while (!i_irq) @(posedge i_clk);
+    throughput_end  = cycle;
+    throughput_seen = 1'b1;
+  endtask
+
+  task automatic finish_checks();
+    logic [31:0] tail;
+    logic [31:0] status;
+    if (hung || halted) begin
+      fail($sformatf(
+           "scenario stopped early, %0d of %0d completions checked",
+           board.compared,
+           board.expected.size()
+           ));
+      return;
+    end
+
+    drain();
+    check(board.compared == board.expected.size(), $sformatf(
+          "%0d of %0d expected completions were checked", board.compared, board.expected.size()));
+    check(board.matched == board.expected.size(), $sformatf(
+          "%0d of %0d completions matched", board.matched, board.expected.size()));
+    apb.read_ok(REG_CPL_TAIL, tail);
+    check_eq(tail, 32'(cpl_head), "CPL_TAIL at the end (extra completions?)");
+    apb.read_ok(REG_STATUS, status);
+    check(!status[1], $sformatf("STATUS %h: still busy at the end", status));
+    check(!status[2], $sformatf("STATUS %h: halted at the end", status));
+    note($sformatf(
+         "%0d completions and %0d output regions checked", board.compared, board.out_regions));
+
+    if (throughput_limit > 0) begin
+      check(throughput_seen, "throughput: no interrupt after the last completion");
+      if (throughput_seen) begin
+        longint unsigned used;
+        used = throughput_end - first_post_cycle;
+        note($sformatf(
+             "throughput: %0d cycles from first post to the last interrupt, limit %0d",
+             used,
+             throughput_limit
+             ));
+        check(used <= throughput_limit, $sformatf(
+              "throughput: %0d cycles exceed the limit %0d", used, throughput_limit));
+      end
+    end
+  endtask
+
+endmodule
