@@ -21,8 +21,10 @@ def branch_outputs(polys):
 def branch_metrics(x, polys):
     """Metric of every (step, u, state) pair from the de-matched values."""
     rate = len(polys)
-    llr = np.asarray(x, dtype=np.int64).reshape(-1, rate)
-    zero = (branch_outputs(polys) == 0).astype(np.int64)
+    values = np.asarray(x)
+    kind = np.float64 if np.issubdtype(values.dtype, np.floating) else np.int64
+    llr = values.astype(kind).reshape(-1, rate)
+    zero = (branch_outputs(polys) == 0).astype(kind)
     return np.einsum('tj,usj->tus', llr, zero)
 
 
@@ -98,8 +100,11 @@ def path_metric(bits, x, polys):
 def ml_decode(x, k, polys):
     """Best tail-biting path: one Viterbi run per start state."""
     bm = branch_metrics(x, polys)[:k]
-    floor = np.iinfo(np.int64).min // 4
-    metric = np.full((STATES, STATES), floor, dtype=np.int64)
+    if np.issubdtype(bm.dtype, np.floating):
+        floor = -np.inf
+    else:
+        floor = np.iinfo(np.int64).min // 4
+    metric = np.full((STATES, STATES), floor, dtype=bm.dtype)
     metric[np.arange(STATES), np.arange(STATES)] = 0
     survivors = np.empty((k, STATES, STATES), dtype=np.int8)
     for t in range(k):
@@ -110,4 +115,6 @@ def ml_decode(x, k, polys):
         metric = np.where(pick, c1, c0)
     closing = metric[np.arange(STATES), np.arange(STATES)]
     start = int(np.argmax(closing))
-    return traceback(survivors[:, start], start), int(closing[start])
+    best = closing[start]
+    return traceback(survivors[:, start], start), (
+        float(best) if np.issubdtype(bm.dtype, np.floating) else int(best))
