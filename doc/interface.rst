@@ -30,7 +30,7 @@ While ``i_rst_n`` is low:
 
 Every register takes its reset value at the first rising edge of ``i_clk`` with
 ``i_rst_n`` low. ``o_pready`` rises in the cycle after the first edge with
-``i_rst_n`` high, so an APB access that starts in the first cycle after reset
+``i_rst_n`` high. An APB access whose setup phase ends at that first edge
 completes with one wait state. Memory contents inside the engine are not reset
 and a job never consumes an entry that it has not written itself.
 

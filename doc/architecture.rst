@@ -1,0 +1,150 @@
+Wapakoneta-FEC microarchitecture
+================================
+
+The engine is one synchronous block on ``i_clk`` with one synchronous
+active-low reset. APB, AXI and the datapath share the clock, so there is no
+clock-domain crossing. Sizes (maximum K, lanes, window, metric widths) are
+parameters in ``wfec_pkg``. The define ``WFEC_KMAX`` shrinks the maximum block
+size so that proofs and unit tests run at small K without editing the RTL.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+              APB                                          AXI4 master
+               |                                               |
+        +------+-------+   descriptors, completions    +-------+------+
+        |  wfec_ctrl   |<----------------------------->|   wfec_dma   |
+        +--+---+---+---+                               +--+----+----+-+
+           |   |   |  start / done / flush                |    |    |
+           |   |   +-----------------------+              |    |    |
+           |   |                           |      load    |    |    | output
+           |   |  +------------+    +------+-------+      |    |    |
+           |   +->|  wfec_arp  |    | wfec_ratedm  |<-----+    |    |
+           |      +-----+------+    +------+-------+           |    |
+           |  check     | addresses        | load port         |    |
+           |            v                  v                   |    |
+           |      +------------+    +--------------+           |    |
+           +----->| wfec_iter  |<-->| wfec_llr_buf |           |    |
+                  +--+------+--+    +--------------+           |    |
+                     |      |   execute port                   |    |
+                     v      +--------------------------------------+
+                  +------------+
+                  | wfec_siso  |  four Max-Log-MAP lanes
+                  +------------+
+
+Units
+-----
+
+=================  ============================================================
+unit               contents
+=================  ============================================================
+``wfec_ctrl``      APB registers, descriptor prefetch, admission checks, step
+                   sequencing over two buffer halves, watchdog, abort, error
+                   classification, completion writes, interrupt
+``wfec_dma``       AXI4 master with six clients, burst splitting, LLR
+                   unpacking, response capture
+``wfec_ratedm``    load engine: de-matching, repetition, filler, puncture
+``wfec_llr_buf``   two halves of the SYS, P1 and P2 RAMs with their port
+                   multiplexers
+``wfec_arp``       interleaver address stream and parameter checker
+``wfec_siso``      four radix-2 Max-Log-MAP processors and their initial-value
+                   stores
+``wfec_iter``      half-iteration sequencing, extrinsic RAM and crossbars,
+                   hard-decision buffers, CRC, early stop, output packing
+``wfec_ram_sp``,   RAM wrappers with one parity bit and one error flag per
+``wfec_ram_2p``    write unit
+``wfec_fifo``      flop FIFO
+=================  ============================================================
+
+Job pipeline
+------------
+
+A job passes Fetch, Admission, Load, Execute, Write-back and Completion in ring
+order. Each step holds one job, so completions leave in ring order without a
+reorder buffer. Two halves of the LLR buffer let job n + 1 load while job n
+executes. Job n's write-back overlaps job n + 1's execution because the decoded
+bits sit in their own hard-decision buffer. A half is released when its job's
+write-back ends.
+
+Every stage unit answers each start with exactly one done that carries the
+step's result. A flush makes the unit stop issuing requests, wait for the
+responses of its outstanding bursts and then report done. A job rejected at
+admission uses no step and makes no RAM access or bus transfer, but still
+completes in its place in ring order.
+
+Memories
+--------
+
+================  ============  ======================================  =====
+RAM               owner         words                                   ports
+================  ============  ======================================  =====
+LLR SYS, P1, P2   wfec_llr_buf  192 x (32 entries x (6 + parity)), per  1
+                                half
+extrinsic         wfec_iter     1,536 x (4 banks x (7 + parity))        1R1W
+hard decisions    wfec_iter     three of 192 x (8 x (4 + parity))       1
+boundary metrics  wfec_siso     96 x (4 lanes x 8 states x 10 bits)     1
+================  ============  ======================================  =====
+
+A word of the LLR RAMs holds eight consecutive addresses of all four lanes.
+Position p of a turbo block lives in lane ``p div M`` at address ``p mod M``.
+The load engine writes single entries under a mask, so each entry carries its
+own parity bit. P1 and P2 are separate RAMs, so a beat of four p1 and four p2
+values costs one masked write in each. Readers act only on the error flags of
+the entries they consume, because a job leaves some entries unwritten (lanes 1
+to 3 of a convolutional job, addresses at and above M in the last word of a
+segment).
+
+Every RAM sits behind ``wfec_ram_sp`` or ``wfec_ram_2p``. Read data and error
+flags appear two cycles after the request, because the macro output is
+registered before any logic. Arrays over 4,096 bits map to IHP SG13G2 SRAM
+macros when ``WFEC_SRAM_MACROS`` is defined for synthesis. Smaller arrays stay
+in flops.
+
+Turbo core
+----------
+
+Four processors work in lockstep, processor s on segment s. At step t of the
+second decoder the four segments read one common address in four distinct
+banks, bank ``(b0 + s * P0) mod 4``. ``wfec_arp`` therefore produces one
+address and four bank numbers a cycle, stepping ``P0 * t mod Kn`` by
+compare-and-subtract. The step's address and banks travel with the data
+through the processor, and the results go back through the inverse crossbar
+to the positions that were read.
+
+Each processor takes one trellis step a cycle with 32-step windows. The forward
+recursion runs through the segment while the window stores keep what the
+backward pass needs. The backward pass of window w runs while the forward pass
+of window w + 1 fills the other store. Backward metrics start each window from
+the value that the same decoder left at that boundary in its previous
+half-iteration. The segment-crossing vectors are read late in a half-iteration
+but written early in it, so they are held in registers and copied at the end of
+the half-iteration.
+
+The CRC of half-iteration h is formed during half-iteration h + 1 from the
+hard-decision buffer that h wrote. Four partial remainders, one per segment,
+take eight bits a cycle each and are combined by multiplication by
+``x**M mod g``. A third buffer holds the returned decisions for write-back
+while the next job executes.
+
+Throughput
+----------
+
+The target counts eight back-to-back K = 4096 jobs (E = 12,288, six
+iterations, no early stop) from the first doorbell to the interrupt of the
+eighth completion, against a memory with 20 cycles of read latency and one
+beat a cycle. The limit is 3.3 x 8 x 4,096 = 108,134 cycles.
+
+==========================================  =================
+item                                        budget in cycles
+==========================================  =================
+first descriptor fetch and admission        100
+first load (1,536 beats)                    2,000
+half-iteration at M = 1,024                 1,072
+execute per job (12 half-iterations)        12,930
+last write-back, final CRC, completion      800
+total for eight jobs                        106,340
+==========================================  =================
+
+Loads after the first hide behind execution.

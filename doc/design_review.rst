@@ -1,0 +1,136 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through the plan and reported only faults they could
+show. A second review of the plan added cases 12 to 16. Each row gives the
+failing case, its severity, the fix, and the test or run that covers it.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - no.
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A K = 40 turbo job (M = 12) never writes addresses 12 to 15 of the
+       last word, and a convolutional job writes lane 0 only. A wrapper that
+       checks whole words reports parity errors on healthy jobs.
+     - high
+     - One parity bit and one error flag per write unit. A reader acts only
+       on the flags of the units it consumes.
+     - ``tc_k40_after_random`` (random initial RAM contents)
+   * - 2
+     - Job 7 fails admission while job 5 executes for about 47,500 cycles.
+       Ring order holds its completion far past 2,000 cycles.
+     - high
+     - The recovery figure counts from the later of the event and the
+       completion write of the job ahead, with ring space free.
+     - not yet written (recovery timing tests)
+   * - 3
+     - A completion write gets SLVERR and the engine halts. Jobs behind it
+       never complete, the engine is never idle and ``RING_SIZE`` cannot
+       restart it.
+     - high
+     - A halt flushes and drains every job, records the first ring index
+       without a completion, and counts as idle.
+     - ``builtin_fatal``
+   * - 4
+     - Reset with a write burst half sent and reads outstanding. The first
+       fetch after reset receives stale beats.
+     - high
+     - ``i_rst_n`` is asserted together with the interconnect's reset. The
+       testbench resets its AXI model with the engine.
+     - ``builtin_reset``, ``reset_mid_traffic``, ``reset_during_load``
+   * - 5
+     - A HARQ job combines and writes the buffer during Load, then fails.
+       The retry combines the same LLRs twice.
+     - medium
+     - HARQ write-back happens in Write-back, only for a job without error,
+       and the completion reports none, partial or full.
+     - not built yet (HARQ)
+   * - 6
+     - At M = 416 window 0 writes a segment's start metric before the
+       previous segment's last window reads it, and at M = 64 the two meet
+       on one port.
+     - high
+     - The segment-crossing vectors are held in registers and copied at the
+       end of each half-iteration.
+     - ``tc_m64_m68_m416``, SISO unit testbench at M = 12, 64, 68 and 416
+   * - 7
+     - Encoder input bits pass through the LLR unpacker, which drops bits 7
+       and 6.
+     - high
+     - The load stream has a raw mode for encoder input.
+     - not built yet (encoders)
+   * - 8
+     - With P1 and P2 in one RAM each parity beat needs two writes, and the
+       first K = 4096 load overruns its budget.
+     - medium
+     - P1 and P2 are separate RAMs with one masked write each per beat.
+     - ``tc_throughput``
+   * - 9
+     - Firmware reads ``CPL_TAIL``, writes ``CPL_HEAD``, then clears a
+       write-1-to-clear completion bit, losing a completion that arrived in
+       between.
+     - medium
+     - The completion interrupt is the level ``CPL_TAIL != CPL_HEAD``.
+     - ``builtin_irq``
+   * - 10
+     - Rate 1/3 Viterbi with every LLR at +31 reaches an ACS difference of
+       558, past a 10-bit modulo range.
+     - high
+     - Viterbi path metrics are 11 bits in flops. The formal spread check
+       covers the Viterbi ACS.
+     - not built yet (Viterbi decoder)
+   * - 11
+     - The final CRC at one bit per lane a cycle takes 1,024 cycles at
+       M = 1,024.
+     - medium
+     - The partial CRCs take eight bits per lane a cycle.
+     - ``tc_throughput``
+   * - 12
+     - Two attempts of one block are queued as jobs n and n + 1 with one
+       HARQ buffer. Job n + 1 reads the buffer before job n writes it back,
+       and attempt n is lost.
+     - high
+     - A job's HARQ read waits until every older HARQ job has finished its
+       write-back or stopped.
+     - not built yet (HARQ), rule in the specification
+   * - 13
+     - The first attempt of a block with ``harq_en`` combines with stale
+       contents of the HARQ buffer.
+     - medium
+     - Descriptor bit ``harq_first`` skips the read and still writes back.
+     - not built yet (HARQ), rule in the specification
+   * - 14
+     - An abort or bus error stops a job whose read never returns. Only a
+       watchdog flush had a drain limit, so the engine waits forever.
+     - high
+     - Every stop starts the drain timer, and its expiry halts the engine
+       with the bus-hang cause.
+     - not yet written at the top level
+   * - 15
+     - Two long jobs are queued with a watchdog set for one. Counting from
+       load to completion kills the second while it only waits.
+     - medium
+     - The watchdog counts only while the job occupies Load, Execute or
+       Write-back.
+     - not yet written at the top level
+   * - 16
+     - With a ring of two entries, three jobs can be in flight and two share
+       a ring index, so ``ABORT`` is ambiguous.
+     - medium
+     - Fetch stops while the jobs in flight equal the ring size.
+     - ``tc_ring2``
+
+Lesser points, also fixed in the plan: an ``ABORT`` naming a job whose
+completion record is formed is an abort miss, the phase bit starts at 1 after
+ring initialization, and a watchdog flush that cannot drain halts the engine
+with a bus-hang cause.
