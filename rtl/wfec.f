@@ -2,11 +2,26 @@ rtl/wfec_pkg.sv
 rtl/wfec_ram_sp.sv
 rtl/wfec_ram_2p.sv
 rtl/wfec_fifo.sv
+rtl/wfec_dma_split.sv
+rtl/wfec_dma_rdc.sv
+rtl/wfec_dma_wrc.sv
 rtl/wfec_dma.sv
+rtl/wfec_ctrl_fetch.sv
+rtl/wfec_ctrl_admit.sv
+rtl/wfec_ctrl_seq.sv
 rtl/wfec_ctrl.sv
+rtl/wfec_ratedm_wcb.sv
+rtl/wfec_ratedm_raw.sv
+rtl/wfec_ratedm_out.sv
 rtl/wfec_ratedm.sv
 rtl/wfec_llr_buf.sv
 rtl/wfec_arp.sv
+rtl/wfec_siso_acs.sv
+rtl/wfec_siso_extr.sv
 rtl/wfec_siso.sv
+rtl/wfec_iter_crc.sv
+rtl/wfec_iter_pack.sv
 rtl/wfec_iter.sv
+rtl/wfec_enc_circ.sv
+rtl/wfec_enc.sv
 rtl/wfec_top.sv

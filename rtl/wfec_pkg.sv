@@ -70,8 +70,8 @@ package wfec_pkg;
 
   // job types this configuration runs, others fail admission check 15
   parameter bit HAS_CC_DEC = 1'b0;
-  parameter bit HAS_ENC = 1'b0;
-  parameter bit HAS_HARQ = 1'b0;
+  parameter bit HAS_ENC = 1'b1;
+  parameter bit HAS_HARQ = 1'b1;
 
   parameter logic [31:0] ID_VALUE = 32'h5746_0100;
 

@@ -88,7 +88,8 @@ module wfec_ratedm
     ST_STREAM,
     ST_FLUSH,
     ST_DRAIN,
-    ST_STOP
+    ST_STOP,
+    ST_RAW
   } state_e;
 
   state_e state_r, state_nxt;
@@ -104,6 +105,37 @@ module wfec_ratedm
   logic [E_W-1:0] e_r;
   logic [K_W-1:0] m2_r;
   logic [K_W-1:0] m3_r;
+  logic [NCB_W-1:0] rv_start_r;
+  logic [AXI_AW-1:0] harq_addr_r;
+  logic [BYTES_W-1:0] load_bytes_r;
+  logic raw_r;
+
+  // harq combining runs a first pass over the stored values from position 0
+  logic harq_pass_r, harq_pass_nxt;
+  logic pass_end;
+  logic hrd_pending_r, hrd_pending_nxt;
+  logic hrd_busy_r, hrd_busy_nxt;
+  logic hrd_flush_sent_r, hrd_flush_sent_nxt;
+  logic src_valid;
+  logic [AXI_DW-1:0] src_data;
+  logic src_err;
+  logic [SLOTS-1:0][LLR_W-1:0] src_value;
+
+  // encoder bits
+  logic raw_done;
+  logic raw_ready;
+  logic raw_beat_err;
+  llr_req_t raw_req;
+  llr_port_req_t wb_buf_req;
+
+  function automatic logic raw_job(input opcode_e opcode);
+    return (opcode == OP_TC_ENC) || (opcode == OP_CC_ENC);
+  endfunction
+
+  function automatic logic harq_load(input opcode_e opcode, input logic harq_en,
+                                     input logic harq_first);
+    return (opcode == OP_TC_DEC) && harq_en && !harq_first;
+  endfunction
 
   // dma request and error state
   logic req_pending_r, req_pending_nxt;
@@ -181,27 +213,39 @@ module wfec_ratedm
   // job start
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      conv_r     <= 1'b0;
-      rate3_r    <= 1'b0;
-      ncb_r      <= '0;
-      sys_len_r  <= '0;
-      filler_r   <= '0;
-      m_r        <= '0;
-      m2_r       <= '0;
-      m3_r       <= '0;
-      src_addr_r <= '0;
-      e_r        <= '0;
+      conv_r       <= 1'b0;
+      rate3_r      <= 1'b0;
+      ncb_r        <= '0;
+      sys_len_r    <= '0;
+      filler_r     <= '0;
+      m_r          <= '0;
+      m2_r         <= '0;
+      m3_r         <= '0;
+      src_addr_r   <= '0;
+      e_r          <= '0;
+      rv_start_r   <= '0;
+      harq_addr_r  <= '0;
+      load_bytes_r <= '0;
+      raw_r        <= 1'b0;
     end else if (i_start) begin
-      conv_r     <= (i_job.opcode == OP_CC_DEC);
-      rate3_r    <= i_job.cc_rate;
-      ncb_r      <= i_job.ncb;
-      sys_len_r  <= NCB_W'(i_job.kn) - NCB_W'(i_job.filler);
-      filler_r   <= i_job.filler;
-      m_r        <= ADDR_W'(i_job.m);
-      m2_r       <= K_W'(i_job.m) << 1;
-      m3_r       <= K_W'(i_job.m) + (K_W'(i_job.m) << 1);
-      src_addr_r <= i_job.src_addr;
-      e_r        <= i_job.e;
+      conv_r      <= (i_job.opcode == OP_CC_DEC);
+      rate3_r     <= i_job.cc_rate;
+      ncb_r       <= i_job.ncb;
+      sys_len_r   <= NCB_W'(i_job.kn) - NCB_W'(i_job.filler);
+      filler_r    <= i_job.filler;
+      m_r         <= ADDR_W'(i_job.m);
+      m2_r        <= K_W'(i_job.m) << 1;
+      m3_r        <= K_W'(i_job.m) + (K_W'(i_job.m) << 1);
+      src_addr_r  <= i_job.src_addr;
+      e_r         <= i_job.e;
+      rv_start_r  <= i_job.rv_start;
+      harq_addr_r <= i_job.harq_addr;
+      raw_r       <= raw_job(i_job.opcode);
+      if (raw_job(i_job.opcode)) begin
+        load_bytes_r <= BYTES_W'((32'(i_job.k) + 7) >> 3);
+      end else begin
+        load_bytes_r <= BYTES_W'(i_job.e);
+      end
     end
   end
 
@@ -253,9 +297,13 @@ module wfec_ratedm
       init_count_nxt = init_count_r + (SLOT_W + 1)'(1);
       init_pos_nxt   = init_pos_wrap[NCB_W] ? init_pos_inc[NCB_W-1:0] : init_pos_wrap[NCB_W-1:0];
     end
+    if (pass_end) begin
+      init_count_nxt = '0;
+      init_pos_nxt   = rv_start_r;
+    end
     if (i_start) begin
       init_count_nxt = '0;
-      init_pos_nxt   = i_job.rv_start;
+      init_pos_nxt = harq_load(i_job.opcode, i_job.harq_en, i_job.harq_first) ? '0 : i_job.rv_start;
     end
   end
 
@@ -384,13 +432,35 @@ module wfec_ratedm
     end
   end
 
+  // beats come from the harq buffer in the first pass, then from the source
+  assign src_valid = harq_pass_r ? i_hrd_beat_valid : i_load_beat_valid;
+  always_comb begin
+    if (harq_pass_r) begin
+      src_data = i_hrd_beat.data;
+      src_err  = i_hrd_beat.err;
+    end else begin
+      src_data = i_load_beat.data;
+      src_err  = i_load_beat.err;
+    end
+  end
+
+  // a stored -32 is read as -31, as for a received llr
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      src_value[i] = src_data[8*i+:LLR_W];
+      if (harq_pass_r && src_value[i] == {1'b1, {(LLR_W - 1) {1'b0}}}) begin
+        src_value[i] = -LLR_MAX;
+      end
+    end
+  end
+
   // groups of eight llrs, past e the group pads with zeros up to ncb
   assign gen_more = (rem_e_r > 0) || (rem_n_r > 0);
   assign gen_beat = slot_beat[0];
-  assign gen_valid = (state_r == ST_STREAM) && gen_more && (!gen_beat || i_load_beat_valid);
+  assign gen_valid = (state_r == ST_STREAM) && gen_more && (!gen_beat || src_valid);
   assign grp_consumed = grp_valid_r && (&wcb_done);
   assign grp_can_load = !grp_valid_r || grp_consumed;
-  assign beat_err = gen_beat && i_load_beat.err;
+  assign beat_err = gen_beat && src_err;
   assign take = gen_valid && grp_can_load && !stop_now && !beat_err;
 
   always_comb begin
@@ -400,8 +470,14 @@ module wfec_ratedm
       rem_e_nxt = rem_e_r - REM_W'(SLOTS);
       rem_n_nxt = rem_n_r - REM_W'(SLOTS);
     end
+    // every position already holds its stored value, so the second pass only adds
+    if (pass_end) begin
+      rem_e_nxt = REM_W'(e_r);
+      rem_n_nxt = '0;
+    end
     if (i_start) begin
-      rem_e_nxt = REM_W'(i_job.e);
+      rem_e_nxt = harq_load(i_job.opcode, i_job.harq_en, i_job.harq_first) ? REM_W'(i_job.ncb) :
+          REM_W'(i_job.e);
       rem_n_nxt = REM_W'(i_job.ncb);
     end
   end
@@ -447,7 +523,7 @@ module wfec_ratedm
         grp_ram_r[i]   <= trk_ram_r[i];
         grp_key_r[i]   <= {!slot_first[i], trk_lane_r[i], WADDR_W'(trk_addr_r[i] >> 3)};
         grp_entry_r[i] <= trk_addr_r[i][2:0];
-        grp_value_r[i] <= slot_beat[i] ? i_load_beat.data[8*i+:LLR_W] : '0;
+        grp_value_r[i] <= slot_beat[i] ? src_value[i] : '0;
       end
     end
   end
@@ -506,7 +582,8 @@ module wfec_ratedm
   end
 
   always_comb begin
-    o_buf_req = wcb_req;
+    o_buf_req = wcb_req | wb_buf_req;
+    if (state_r == ST_RAW) o_buf_req[RAM_SYS] = raw_req;
     if (fill_active_r && state_r == ST_INIT) begin
       o_buf_req[RAM_SYS].en   = 1'b1;
       o_buf_req[RAM_SYS].we   = 1'b1;
@@ -527,18 +604,26 @@ module wfec_ratedm
     end
   end
 
+  assign raw_beat_err = (state_r == ST_RAW) && raw_ready && i_load_beat_valid && i_load_beat.err;
   assign stop_now = (state_r != ST_IDLE && state_r != ST_STOP) &&
-      (i_flush || parity_hit || beat_err && gen_valid || (i_load_done && i_load_err));
+      (i_flush || parity_hit || beat_err && gen_valid || raw_beat_err ||
+       (i_load_done && i_load_err) || (i_hrd_done && i_hrd_err));
+  assign pass_end = (state_r == ST_STREAM) && harq_pass_r && !gen_more && !grp_valid_nxt &&
+      !stop_now;
 
   // step sequence
   always_comb begin
-    state_nxt       = state_r;
-    req_pending_nxt = req_pending_r;
-    load_busy_nxt   = load_busy_r;
-    flush_sent_nxt  = flush_sent_r;
-    err_nxt         = err_r;
-    err_detail_nxt  = err_detail_r;
-    done_nxt        = 1'b0;
+    state_nxt          = state_r;
+    req_pending_nxt    = req_pending_r;
+    load_busy_nxt      = load_busy_r;
+    flush_sent_nxt     = flush_sent_r;
+    hrd_pending_nxt    = hrd_pending_r;
+    hrd_busy_nxt       = hrd_busy_r;
+    hrd_flush_sent_nxt = hrd_flush_sent_r;
+    harq_pass_nxt      = harq_pass_r;
+    err_nxt            = err_r;
+    err_detail_nxt     = err_detail_r;
+    done_nxt           = 1'b0;
 
     if (req_pending_r && i_load_req_ready) begin
       req_pending_nxt = 1'b0;
@@ -546,21 +631,38 @@ module wfec_ratedm
     end
     if (i_load_done) begin
       load_busy_nxt = 1'b0;
-      if (i_load_err && (err_r == ERR_NONE || err_r == ERR_BUS)) begin
+      if (i_load_err && (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_LOAD))
+      begin
         err_nxt        = ERR_BUS;
         err_detail_nxt = {2'b00, i_load_resp, CLI_LOAD};
+      end
+    end
+    if (hrd_pending_r && i_hrd_req_ready) begin
+      hrd_pending_nxt = 1'b0;
+      hrd_busy_nxt    = 1'b1;
+    end
+    if (i_hrd_done) begin
+      hrd_busy_nxt = 1'b0;
+      if (i_hrd_err &&
+          (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_HARQ_RD)) begin
+        err_nxt        = ERR_BUS;
+        err_detail_nxt = {2'b00, i_hrd_resp, CLI_HARQ_RD};
       end
     end
 
     case (state_r)
       ST_IDLE: begin
         if (i_start) begin
-          state_nxt       = ST_INIT;
-          req_pending_nxt = 1'b1;
-          load_busy_nxt   = 1'b0;
-          flush_sent_nxt  = 1'b0;
-          err_nxt         = ERR_NONE;
-          err_detail_nxt  = '0;
+          state_nxt          = raw_job(i_job.opcode) ? ST_RAW : ST_INIT;
+          req_pending_nxt    = !harq_load(i_job.opcode, i_job.harq_en, i_job.harq_first);
+          load_busy_nxt      = 1'b0;
+          flush_sent_nxt     = 1'b0;
+          hrd_pending_nxt    = harq_load(i_job.opcode, i_job.harq_en, i_job.harq_first);
+          hrd_busy_nxt       = 1'b0;
+          hrd_flush_sent_nxt = 1'b0;
+          harq_pass_nxt      = harq_load(i_job.opcode, i_job.harq_en, i_job.harq_first);
+          err_nxt            = ERR_NONE;
+          err_detail_nxt     = '0;
         end
       end
       ST_INIT: begin
@@ -570,19 +672,28 @@ module wfec_ratedm
         end
       end
       ST_STREAM: begin
-        if (!gen_more && !grp_valid_nxt) state_nxt = ST_FLUSH;
+        if (pass_end) begin
+          state_nxt       = ST_INIT;
+          harq_pass_nxt   = 1'b0;
+          req_pending_nxt = 1'b1;
+        end else if (!gen_more && !grp_valid_nxt) begin
+          state_nxt = ST_FLUSH;
+        end
+      end
+      ST_RAW: begin
+        if (raw_done) state_nxt = ST_DRAIN;
       end
       ST_FLUSH: begin
         if (wcb_buf_valid == '0) state_nxt = ST_DRAIN;
       end
       ST_DRAIN: begin
-        if (&wcb_idle && !load_busy_r && !req_pending_r) begin
+        if (&wcb_idle && !load_busy_r && !req_pending_r && !hrd_busy_r && !hrd_pending_r) begin
           state_nxt = ST_IDLE;
           done_nxt  = 1'b1;
         end
       end
       ST_STOP: begin
-        if (!load_busy_nxt) begin
+        if (!load_busy_nxt && !hrd_busy_nxt) begin
           state_nxt = ST_IDLE;
           done_nxt  = 1'b1;
         end
@@ -593,47 +704,84 @@ module wfec_ratedm
     if (stop_now) begin
       state_nxt       = ST_STOP;
       req_pending_nxt = 1'b0;
+      hrd_pending_nxt = 1'b0;
       if (err_r == ERR_NONE && !i_flush) begin
         if (parity_hit) begin
           err_nxt        = ERR_PARITY;
           err_detail_nxt = 8'(GRP_LLR_SYS) + 8'(parity_ram);
-        end else if (beat_err && gen_valid && !(i_load_done && i_load_err)) begin
+        end else if ((beat_err && gen_valid || raw_beat_err) && !(i_load_done && i_load_err) &&
+                     !(i_hrd_done && i_hrd_err)) begin
           err_nxt        = ERR_BUS;
-          err_detail_nxt = {4'd0, CLI_LOAD};
+          err_detail_nxt = {4'd0, harq_pass_r ? CLI_HARQ_RD : CLI_LOAD};
         end
       end
     end
     if (state_r == ST_STOP && load_busy_r && !flush_sent_r) flush_sent_nxt = 1'b1;
+    if (state_r == ST_STOP && hrd_busy_r && !hrd_flush_sent_r) hrd_flush_sent_nxt = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= ST_IDLE;
-      req_pending_r <= 1'b0;
-      load_busy_r   <= 1'b0;
-      flush_sent_r  <= 1'b0;
-      err_r         <= ERR_NONE;
-      err_detail_r  <= '0;
-      done_r        <= 1'b0;
+      state_r          <= ST_IDLE;
+      req_pending_r    <= 1'b0;
+      load_busy_r      <= 1'b0;
+      flush_sent_r     <= 1'b0;
+      hrd_pending_r    <= 1'b0;
+      hrd_busy_r       <= 1'b0;
+      hrd_flush_sent_r <= 1'b0;
+      harq_pass_r      <= 1'b0;
+      err_r            <= ERR_NONE;
+      err_detail_r     <= '0;
+      done_r           <= 1'b0;
     end else begin
-      state_r       <= state_nxt;
-      req_pending_r <= req_pending_nxt;
-      load_busy_r   <= load_busy_nxt;
-      flush_sent_r  <= flush_sent_nxt;
-      err_r         <= err_nxt;
-      err_detail_r  <= err_detail_nxt;
-      done_r        <= done_nxt;
+      state_r          <= state_nxt;
+      req_pending_r    <= req_pending_nxt;
+      load_busy_r      <= load_busy_nxt;
+      flush_sent_r     <= flush_sent_nxt;
+      hrd_pending_r    <= hrd_pending_nxt;
+      hrd_busy_r       <= hrd_busy_nxt;
+      hrd_flush_sent_r <= hrd_flush_sent_nxt;
+      harq_pass_r      <= harq_pass_nxt;
+      err_r            <= err_nxt;
+      err_detail_r     <= err_detail_nxt;
+      done_r           <= done_nxt;
     end
   end
 
   // load client
-  assign o_load_req_valid = req_pending_r && (state_r == ST_INIT || state_r == ST_STREAM);
-  assign o_load_req.addr = src_addr_r;
-  assign o_load_req.bytes = BYTES_W'(e_r);
-  assign o_load_raw = 1'b0;
-  assign o_load_beat_ready = (state_r == ST_STOP) ||
-      ((state_r == ST_STREAM) && gen_beat && (grp_can_load || i_load_beat.err));
+  assign o_load_req_valid = req_pending_r &&
+      (state_r == ST_INIT || state_r == ST_STREAM || state_r == ST_RAW);
+  assign o_load_req.addr = o_load_req_valid ? src_addr_r : '0;
+  assign o_load_req.bytes = o_load_req_valid ? load_bytes_r : '0;
+  assign o_load_raw = o_load_req_valid && raw_r;
+  assign o_load_beat_ready = (state_r == ST_STOP) || ((state_r == ST_RAW) && raw_ready) ||
+      ((state_r == ST_STREAM) && !harq_pass_r && gen_beat && (grp_can_load || i_load_beat.err));
   assign o_load_flush = (state_r == ST_STOP) && load_busy_r && !flush_sent_r;
+
+  // harq read client
+  assign o_hrd_req_valid = hrd_pending_r && (state_r == ST_INIT || state_r == ST_STREAM);
+  assign o_hrd_req.addr = o_hrd_req_valid ? harq_addr_r : '0;
+  assign o_hrd_req.bytes = o_hrd_req_valid ? BYTES_W'(ncb_r) : '0;
+  assign o_hrd_beat_ready = (state_r == ST_STOP) && hrd_busy_r ||
+      ((state_r == ST_STREAM) && harq_pass_r && gen_beat && (grp_can_load || i_hrd_beat.err));
+  assign o_hrd_flush = (state_r == ST_STOP) && hrd_busy_r && !hrd_flush_sent_r;
+
+  // information bits for the encoders
+  wfec_ratedm_raw u_raw (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_start && raw_job(i_job.opcode)),
+      .i_turbo     (i_job.opcode == OP_TC_ENC),
+      .i_filler    (i_job.filler),
+      .i_m         (i_job.m),
+      .i_k         (i_job.k),
+      .i_stop      (stop_now || state_r != ST_RAW),
+      .o_done      (raw_done),
+      .i_beat_valid(i_load_beat_valid),
+      .i_beat      (i_load_beat.data),
+      .o_beat_ready(raw_ready),
+      .o_req       (raw_req)
+  );
 
   assign o_done = done_r;
   always_comb begin
@@ -643,53 +791,43 @@ module wfec_ratedm
     o_result.harq_wr = HARQ_NONE;
   end
 
-  // harq and output clients are not built in this configuration
-  assign o_wb_done        = 1'b0;
-  assign o_wb_result      = '0;
-  assign o_hrd_req_valid  = 1'b0;
-  assign o_hrd_req        = '0;
-  assign o_hrd_beat_ready = 1'b0;
-  assign o_hrd_flush      = 1'b0;
-  assign o_out_req_valid  = 1'b0;
-  assign o_out_req        = '0;
-  assign o_out_beat_valid = 1'b0;
-  assign o_out_beat       = '0;
-  assign o_out_flush      = 1'b0;
-  assign o_hwr_req_valid  = 1'b0;
-  assign o_hwr_req        = '0;
-  assign o_hwr_beat_valid = 1'b0;
-  assign o_hwr_beat       = '0;
-  assign o_hwr_flush      = 1'b0;
+  // coded bits and harq values leave through the write-back engine
+  wfec_ratedm_out u_out (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (i_wb_start),
+      .i_job           (i_wb_job),
+      .i_flush         (i_wb_flush),
+      .o_done          (o_wb_done),
+      .o_result        (o_wb_result),
+      .o_out_req_valid (o_out_req_valid),
+      .o_out_req       (o_out_req),
+      .i_out_req_ready (i_out_req_ready),
+      .o_out_beat_valid(o_out_beat_valid),
+      .o_out_beat      (o_out_beat),
+      .i_out_beat_ready(i_out_beat_ready),
+      .i_out_done      (i_out_done),
+      .i_out_err       (i_out_err),
+      .i_out_resp      (i_out_resp),
+      .o_out_flush     (o_out_flush),
+      .o_hwr_req_valid (o_hwr_req_valid),
+      .o_hwr_req       (o_hwr_req),
+      .i_hwr_req_ready (i_hwr_req_ready),
+      .o_hwr_beat_valid(o_hwr_beat_valid),
+      .o_hwr_beat      (o_hwr_beat),
+      .i_hwr_beat_ready(i_hwr_beat_ready),
+      .i_hwr_done      (i_hwr_done),
+      .i_hwr_err       (i_hwr_err),
+      .i_hwr_resp      (i_hwr_resp),
+      .o_hwr_flush     (o_hwr_flush),
+      .o_buf_req       (wb_buf_req),
+      .i_buf_rsp       (i_buf_rsp)
+  );
 
   logic unused_inputs;
-  assign unused_inputs = ^{
-    i_job,
-    init_third[10:0],
-    i_wb_job,
-    i_wb_flush,
-    i_hrd_req_ready,
-    i_hrd_beat_valid,
-    i_hrd_beat,
-    i_hrd_done,
-    i_hrd_err,
-    i_hrd_resp,
-    i_out_req_ready,
-    i_out_beat_ready,
-    i_out_done,
-    i_out_err,
-    i_out_resp,
-    i_hwr_req_ready,
-    i_hwr_beat_ready,
-    i_hwr_done,
-    i_hwr_err,
-    i_hwr_resp,
-    i_load_beat.last
-  };
+  assign unused_inputs = ^{i_job, init_third[10:0], i_load_beat, i_hrd_beat};
 
 `ifndef SYNTHESIS
-  wfec_ratedm_no_wb_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_wb_start);
-
   wfec_ratedm_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
 
@@ -702,6 +840,19 @@ module wfec_ratedm
 
   wfec_ratedm_done_after_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_done |-> load_busy_r);
+
+  wfec_ratedm_hrd_done_after_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hrd_done |-> hrd_busy_r);
+
+  wfec_ratedm_hrd_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_hrd_req_valid && !i_hrd_req_ready && !stop_now) |=> o_hrd_req_valid);
+
+  // load and write-back never share the buffer port
+  wfec_ratedm_port_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wb_buf_req[RAM_SYS].en || wb_buf_req[RAM_P1].en || wb_buf_req[RAM_P2].en) |->
+      (state_r == ST_IDLE));
 
   // rmw passes need a circular buffer longer than the ram pipelines
   wfec_ratedm_ncb_floor :

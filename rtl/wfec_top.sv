@@ -108,6 +108,15 @@ module wfec_top
   logic [K_W-1:0] gen_kn, gen_p0;
   logic [3:0][K_W-1:0] gen_q;
   step_tag_t gen_tag;
+  logic iter_gen_start, iter_gen_interleaved, iter_gen_ready;
+  logic [M_W-1:0] iter_gen_m;
+  logic [K_W-1:0] iter_gen_kn, iter_gen_p0;
+  logic [3:0][K_W-1:0] iter_gen_q;
+  logic enc_gen_start, enc_gen_interleaved, enc_gen_ready;
+  logic [M_W-1:0] enc_gen_m;
+  logic [K_W-1:0] enc_gen_kn, enc_gen_p0;
+  logic [3:0][K_W-1:0] enc_gen_q;
+  llr_port_req_t iter_exec_req, enc_exec_req;
 
   // steps
   logic load_start, load_stage_flush, load_stage_done;
@@ -424,18 +433,18 @@ module wfec_top
       .i_wb_flush       (wb_flush),
       .o_wb_done        (wb_done[WB_ITER]),
       .o_wb_result      (wb_result[WB_ITER]),
-      .o_buf_req        (exec_req),
+      .o_buf_req        (iter_exec_req),
       .i_buf_rsp        (exec_rsp),
-      .o_gen_start      (gen_start),
-      .o_gen_interleaved(gen_interleaved),
-      .o_gen_m          (gen_m),
-      .o_gen_kn         (gen_kn),
-      .o_gen_p0         (gen_p0),
-      .o_gen_q          (gen_q),
+      .o_gen_start      (iter_gen_start),
+      .o_gen_interleaved(iter_gen_interleaved),
+      .o_gen_m          (iter_gen_m),
+      .o_gen_kn         (iter_gen_kn),
+      .o_gen_p0         (iter_gen_p0),
+      .o_gen_q          (iter_gen_q),
       .i_gen_valid      (gen_valid),
       .i_gen_tag        (gen_tag),
       .i_gen_last       (gen_last),
-      .o_gen_ready      (gen_ready),
+      .o_gen_ready      (iter_gen_ready),
       .o_hi_start       (hi_start),
       .o_hi_dec         (hi_dec),
       .o_hi_first       (hi_first),
@@ -463,11 +472,42 @@ module wfec_top
       .o_inject_taken   (inject_iter)
   );
 
-  // decoders and encoders not in this configuration
+  wfec_enc u_enc (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (exec_start[EXEC_ENC]),
+      .i_job            (exec_job),
+      .i_flush          (exec_flush),
+      .o_done           (exec_done[EXEC_ENC]),
+      .o_result         (exec_result[EXEC_ENC]),
+      .o_buf_req        (enc_exec_req),
+      .i_buf_rsp        (exec_rsp),
+      .o_gen_start      (enc_gen_start),
+      .o_gen_interleaved(enc_gen_interleaved),
+      .o_gen_m          (enc_gen_m),
+      .o_gen_kn         (enc_gen_kn),
+      .o_gen_p0         (enc_gen_p0),
+      .o_gen_q          (enc_gen_q),
+      .i_gen_valid      (gen_valid),
+      .i_gen_tag        (gen_tag),
+      .i_gen_last       (gen_last),
+      .o_gen_ready      (enc_gen_ready)
+  );
+
+  // execute masters drive zero when idle
+  // the sequencer holds its interleaver parameters, so they are gated by its start
+  assign exec_req        = iter_exec_req | enc_exec_req;
+  assign gen_start       = iter_gen_start | enc_gen_start;
+  assign gen_interleaved = (iter_gen_start & iter_gen_interleaved) | enc_gen_interleaved;
+  assign gen_m           = (iter_gen_start ? iter_gen_m : '0) | enc_gen_m;
+  assign gen_kn          = (iter_gen_start ? iter_gen_kn : '0) | enc_gen_kn;
+  assign gen_p0          = (iter_gen_start ? iter_gen_p0 : '0) | enc_gen_p0;
+  assign gen_q           = (iter_gen_start ? iter_gen_q : '0) | enc_gen_q;
+  assign gen_ready       = iter_gen_ready | enc_gen_ready;
+
+  // decoders not in this configuration
   assign exec_done[EXEC_VIT]   = 1'b0;
   assign exec_result[EXEC_VIT] = '0;
-  assign exec_done[EXEC_ENC]   = 1'b0;
-  assign exec_result[EXEC_ENC] = '0;
   assign wb_done[WB_VIT]       = 1'b0;
   assign wb_result[WB_VIT]     = '0;
 
