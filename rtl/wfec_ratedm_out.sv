@@ -513,7 +513,8 @@ module wfec_ratedm_out
   // one dma client per job kind
   assign client_req_ready = harq_r ? i_hwr_req_ready : i_out_req_ready;
   assign client_beat_ready = harq_r ? i_hwr_beat_ready : i_out_beat_ready;
-  assign client_done = harq_r ? i_hwr_done : i_out_done;
+  // the output client is shared with the turbo write-back, so its done counts only while ours is out
+  assign client_done = client_busy_r && (harq_r ? i_hwr_done : i_out_done);
   assign client_err = harq_r ? i_hwr_err : i_out_err;
   assign client_resp = harq_r ? i_hwr_resp : i_out_resp;
   assign client_id = harq_r ? CLI_HARQ_WR : CLI_OUT;
