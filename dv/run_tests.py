@@ -149,12 +149,24 @@ def scenario(case):
         return None, 'MISSING', f'no generator {GENERATOR.relative_to(ROOT)}'
     out = BUILD / f'{case}.scn'
     done = subprocess.run([sys.executable, str(GENERATOR), str(path), '-o',
-                           str(out)], cwd=ROOT, capture_output=True,
-                          text=True)
+                           str(out), '--features', build_features()],
+                          cwd=ROOT, capture_output=True, text=True)
     if done.returncode != 0 or not out.exists():
         lines = (done.stderr or done.stdout).strip().splitlines()
         return None, 'GENFAIL', lines[-1] if lines else 'generator failed'
     return out, None, None
+
+
+def build_features():
+    # the job types the package enables, so expected admissions match the build
+    text = PACKAGE.read_text()
+    items = []
+    for key, parameter in FEATURES.items():
+        match = re.search(rf'{parameter}\s*=\s*1\'b([01])', text)
+        if match is None:
+            raise SystemExit(f'{parameter} not found in {PACKAGE}')
+        items.append(f'{key}={match.group(1)}')
+    return ','.join(items)
 
 
 def missing_features(case):

@@ -63,6 +63,7 @@ class Job:
         self.arp = None
         self.bits = None
         self.error = spec.get('bus_error')
+        self.later = []
 
 
 def apply_raw(words, raw):
@@ -200,18 +201,21 @@ def descriptor_bytes(words):
     return b''.join(w.to_bytes(4, 'little') for w in words)
 
 
-def generate(case, name='case'):
+def generate(case, name='case', features=None):
     seed = number(case.get('seed', 1))
     ring_log2 = number(case.get('ring_log2', 8))
     ring = 1 << ring_log2
     desc_base = number(case.get('desc_base', '0x10000000'))
     cpl_base = number(case.get('cpl_base', '0x10100000'))
-    config = dict(dsc.DEFAULT_CONFIG, **case.get('config', {}))
+    # the build's job types, then whatever the case itself asks for
+    config = dict(dsc.DEFAULT_CONFIG, **(features or {}), **case.get('config', {}))
     axi = {'rd_latency': 20, 'wr_latency': 4, 'ar_stall': 0, 'aw_stall': 0,
            'w_stall': 0, 'r_gap': 0, 'b_gap': 0, **case.get('axi', {})}
     jobs = [Job(i, spec) for i, spec in enumerate(case['jobs'])]
     if not jobs:
         raise ValueError('case has no jobs')
+    for index, job in enumerate(jobs):
+        job.later = jobs[index + 1:]
 
     memory = Memory()
     inputs, outputs = Allocator(INPUT_BASE), Allocator(OUTPUT_BASE)
@@ -328,8 +332,19 @@ def generate(case, name='case'):
 def out_records(job):
     lines = []
     for addr, data in job.expected:
-        lines += hex_records('out', addr, data)
+        if not overwritten(job, addr, len(data)):
+            lines += hex_records('out', addr, data)
     return lines
+
+
+def overwritten(job, addr, size):
+    # a later job that writes the same bytes (a shared HARQ buffer) hides this
+    # job's values by the time the testbench compares memory
+    for later in job.later:
+        for other, data in later.expected:
+            if other < addr + size and addr < other + len(data):
+                return True
+    return False
 
 
 def check_records(jobs, ring_log2):
@@ -347,11 +362,19 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('case')
     parser.add_argument('-o', '--output', required=True)
+    parser.add_argument('--features', default='',
+                        help='job types of the build under test, e.g. cc_dec=0,enc=1,harq=1')
     args = parser.parse_args()
+    features = {}
+    for item in filter(None, args.features.split(',')):
+        key, _, value = item.partition('=')
+        if key not in dsc.DEFAULT_CONFIG:
+            parser.error(f'unknown feature {key}')
+        features[key] = value.strip() not in ('0', 'false', 'False')
     with open(args.case) as handle:
         case = json.load(handle)
     name = os.path.splitext(os.path.basename(args.case))[0]
-    text = generate(case, name)
+    text = generate(case, name, features)
     os.makedirs(os.path.dirname(os.path.abspath(args.output)), exist_ok=True)
     with open(args.output, 'w') as handle:
         handle.write(text)
