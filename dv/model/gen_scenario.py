@@ -208,7 +208,7 @@ def generate(case, name='case', features=None):
     desc_base = number(case.get('desc_base', '0x10000000'))
     cpl_base = number(case.get('cpl_base', '0x10100000'))
     # the build's job types, then whatever the case itself asks for
-    config = dict(dsc.DEFAULT_CONFIG, **(features or {}), **case.get('config', {}))
+    config = {**dsc.DEFAULT_CONFIG, **(features or {}), **case.get('config', {})}
     axi = {'rd_latency': 20, 'wr_latency': 4, 'ar_stall': 0, 'aw_stall': 0,
            'w_stall': 0, 'r_gap': 0, 'b_gap': 0, **case.get('axi', {})}
     jobs = [Job(i, spec) for i, spec in enumerate(case['jobs'])]
