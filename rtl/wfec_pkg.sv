@@ -69,7 +69,7 @@ package wfec_pkg;
   parameter int unsigned WB_RATEDM = 2;
 
   // job types this configuration runs, others fail admission check 15
-  parameter bit HAS_CC_DEC = 1'b0;
+  parameter bit HAS_CC_DEC = 1'b1;
   parameter bit HAS_ENC = 1'b1;
   parameter bit HAS_HARQ = 1'b1;
 

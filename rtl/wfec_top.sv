@@ -116,7 +116,10 @@ module wfec_top
   logic [M_W-1:0] enc_gen_m;
   logic [K_W-1:0] enc_gen_kn, enc_gen_p0;
   logic [3:0][K_W-1:0] enc_gen_q;
-  llr_port_req_t iter_exec_req, enc_exec_req;
+  llr_port_req_t iter_exec_req, enc_exec_req, vit_exec_req;
+  logic vit_out_req_valid, vit_out_beat_valid, vit_out_flush;
+  dma_req_t vit_out_req;
+  logic [AXI_DW-1:0] vit_out_beat;
 
   // steps
   logic load_start, load_stage_flush, load_stage_done;
@@ -146,7 +149,7 @@ module wfec_top
 
   // parity injection
   ram_group_e inject_group;
-  logic inject_buf, inject_siso, inject_iter;
+  logic inject_buf, inject_siso, inject_iter, inject_vit;
 
   wfec_ctrl u_ctrl (
       .i_clk            (i_clk),
@@ -201,7 +204,7 @@ module wfec_top
       .i_wb_done        (wb_done),
       .i_wb_result      (wb_result),
       .o_inject_group   (inject_group),
-      .i_inject_taken   (inject_buf | inject_siso | inject_iter)
+      .i_inject_taken   (inject_buf | inject_siso | inject_iter | inject_vit)
   );
 
   wfec_dma u_dma (
@@ -301,11 +304,11 @@ module wfec_top
   );
 
   // output stream owners are idle at zero, so the stream is their OR
-  assign out_req_valid  = iter_out_req_valid | rdm_out_req_valid;
-  assign out_req        = iter_out_req | rdm_out_req;
-  assign out_beat_valid = iter_out_beat_valid | rdm_out_beat_valid;
-  assign out_beat       = iter_out_beat | rdm_out_beat;
-  assign out_flush      = iter_out_flush | rdm_out_flush;
+  assign out_req_valid  = iter_out_req_valid | vit_out_req_valid | rdm_out_req_valid;
+  assign out_req        = iter_out_req | vit_out_req | rdm_out_req;
+  assign out_beat_valid = iter_out_beat_valid | vit_out_beat_valid | rdm_out_beat_valid;
+  assign out_beat       = iter_out_beat | vit_out_beat | rdm_out_beat;
+  assign out_flush      = iter_out_flush | vit_out_flush | rdm_out_flush;
 
   wfec_ratedm u_ratedm (
       .i_clk            (i_clk),
@@ -496,7 +499,7 @@ module wfec_top
 
   // execute masters drive zero when idle
   // the sequencer holds its interleaver parameters, so they are gated by its start
-  assign exec_req        = iter_exec_req | enc_exec_req;
+  assign exec_req        = iter_exec_req | vit_exec_req | enc_exec_req;
   assign gen_start       = iter_gen_start | enc_gen_start;
   assign gen_interleaved = (iter_gen_start & iter_gen_interleaved) | enc_gen_interleaved;
   assign gen_m           = (iter_gen_start ? iter_gen_m : '0) | enc_gen_m;
@@ -505,11 +508,34 @@ module wfec_top
   assign gen_q           = (iter_gen_start ? iter_gen_q : '0) | enc_gen_q;
   assign gen_ready       = iter_gen_ready | enc_gen_ready;
 
-  // decoders not in this configuration
-  assign exec_done[EXEC_VIT]   = 1'b0;
-  assign exec_result[EXEC_VIT] = '0;
-  assign wb_done[WB_VIT]       = 1'b0;
-  assign wb_result[WB_VIT]     = '0;
+  wfec_vit u_vit (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (exec_start[EXEC_VIT]),
+      .i_job           (exec_job),
+      .i_flush         (exec_flush),
+      .o_done          (exec_done[EXEC_VIT]),
+      .o_result        (exec_result[EXEC_VIT]),
+      .i_wb_start      (wb_start[WB_VIT]),
+      .i_wb_job        (wb_job),
+      .i_wb_flush      (wb_flush),
+      .o_wb_done       (wb_done[WB_VIT]),
+      .o_wb_result     (wb_result[WB_VIT]),
+      .o_buf_req       (vit_exec_req),
+      .i_buf_rsp       (exec_rsp),
+      .o_out_req_valid (vit_out_req_valid),
+      .o_out_req       (vit_out_req),
+      .i_out_req_ready (out_req_ready),
+      .o_out_beat_valid(vit_out_beat_valid),
+      .o_out_beat      (vit_out_beat),
+      .i_out_beat_ready(out_beat_ready),
+      .i_out_done      (out_done),
+      .i_out_err       (out_err),
+      .i_out_resp      (out_resp),
+      .o_out_flush     (vit_out_flush),
+      .i_inject_group  (inject_group),
+      .o_inject_taken  (inject_vit)
+  );
 
   logic unused_pprot;
   assign unused_pprot = ^i_pprot;

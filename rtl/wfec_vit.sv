@@ -1,0 +1,509 @@
+module wfec_vit
+  import wfec_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // execute step
+    input  logic          i_start,
+    input  job_t          i_job,
+    input  logic          i_flush,
+    output logic          o_done,
+    output stage_result_t o_result,
+
+    // write-back step
+    input  logic          i_wb_start,
+    input  job_t          i_wb_job,
+    input  logic          i_wb_flush,
+    output logic          o_wb_done,
+    output stage_result_t o_wb_result,
+
+    // llr buffer, execute side
+    output llr_port_req_t o_buf_req,
+    input  llr_port_rsp_t i_buf_rsp,
+
+    // output write stream
+    output logic                  o_out_req_valid,
+    output dma_req_t              o_out_req,
+    input  logic                  i_out_req_ready,
+    output logic                  o_out_beat_valid,
+    output logic     [AXI_DW-1:0] o_out_beat,
+    input  logic                  i_out_beat_ready,
+    input  logic                  i_out_done,
+    input  logic                  i_out_err,
+    input  logic     [       1:0] i_out_resp,
+    output logic                  o_out_flush,
+
+    input  ram_group_e i_inject_group,
+    output logic       o_inject_taken
+);
+
+  localparam int unsigned STATE_W = $clog2(CC_STATES);
+  localparam int unsigned GROUPS = CC_STATES / CC_ACS;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned DEC_W = CC_ACS;
+  localparam int unsigned DEC_BIT_W = $clog2(DEC_W);
+  localparam int unsigned STEP_W = $clog2(CC_KMAX);
+  localparam int unsigned SURV_DEPTH = CC_KMAX * GROUPS;
+  localparam int unsigned SURV_AW = $clog2(SURV_DEPTH);
+  localparam int unsigned LO_W = $clog2(WORD_ENTRIES);
+  localparam int unsigned ENTRY_W = $clog2(LLR_ENTRIES);
+  localparam int unsigned OUT_BUFS = 2;
+  localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(GROUPS - 1);
+
+  typedef enum logic [2:0] {
+    EX_IDLE,
+    EX_PREP,
+    EX_RUN,
+    EX_SEARCH,
+    EX_TRACE,
+    EX_DONE
+  } ex_state_e;
+
+  typedef logic [STATE_W-1:0] state_t;
+
+  ex_state_e state_r, state_nxt;
+  logic [GROUP_W-1:0] group_r, group_nxt;
+  logic [STEP_W-1:0] step_r, step_nxt;
+  logic [HI_W-1:0] pass_r, pass_nxt;
+  logic first_step_r, first_step_nxt;
+  logic feeding_r, feeding_nxt;
+  logic tb_ok_r, tb_ok_nxt;
+  state_t end_state_r, end_state_nxt;
+  stage_result_t result_r, result_nxt;
+
+  // job fields
+  logic [STEP_W-1:0] last_step_r;
+  logic [3:0] max_iter_r;
+  logic rate3_r;
+
+  logic busy;
+  logic abort;
+  logic llr_err;
+  logic [3:0] llr_err_group;
+  logic surv_err;
+  logic acs_en;
+  logic fetch;
+  logic [STEP_W-1:0] fetch_step;
+
+  // search results
+  logic best_done;
+  state_t best_state;
+  logic best_bites;
+  logic bite_any;
+  state_t bite_state;
+
+  // traceback
+  logic [STEP_W:0] rd_count_r;
+  logic [STEP_W-1:0] rd_step_r;
+  logic [STEP_W-1:0] proc_step_r;
+  state_t tb_state_r;
+  logic tb_read;
+  logic tb_last;
+  logic [GROUP_W-1:0] tb_group;
+
+  assign busy  = !(state_r inside {EX_IDLE, EX_DONE});
+  assign abort = busy && (i_flush || llr_err || surv_err);
+
+  // sequencer
+  always_comb begin
+    state_nxt      = state_r;
+    group_nxt      = group_r;
+    step_nxt       = step_r;
+    pass_nxt       = pass_r;
+    first_step_nxt = first_step_r;
+    feeding_nxt    = feeding_r;
+    tb_ok_nxt      = tb_ok_r;
+    end_state_nxt  = end_state_r;
+    result_nxt     = result_r;
+
+    case (state_r)
+      EX_IDLE: begin
+        group_nxt      = '0;
+        step_nxt       = '0;
+        pass_nxt       = HI_W'(1);
+        first_step_nxt = 1'b1;
+        if (i_start) state_nxt = EX_PREP;
+      end
+
+      // first step's llrs, timed like a step without acs
+      EX_PREP: begin
+        group_nxt = group_r + GROUP_W'(1);
+        if (group_r == LAST_GROUP) state_nxt = EX_RUN;
+      end
+
+      EX_RUN: begin
+        group_nxt = group_r + GROUP_W'(1);
+        if (group_r == LAST_GROUP) begin
+          first_step_nxt = 1'b0;
+          step_nxt       = step_r + STEP_W'(1);
+          if (step_r == last_step_r) begin
+            step_nxt    = '0;
+            feeding_nxt = 1'b1;
+            state_nxt   = EX_SEARCH;
+          end
+        end
+      end
+
+      EX_SEARCH: begin
+        if (feeding_r) begin
+          group_nxt = group_r + GROUP_W'(1);
+          if (group_r == LAST_GROUP) feeding_nxt = 1'b0;
+        end
+        if (best_done) begin
+          if (best_bites) begin
+            end_state_nxt = best_state;
+            tb_ok_nxt     = 1'b1;
+            state_nxt     = EX_TRACE;
+          end else if (pass_r == HI_W'(max_iter_r)) begin
+            end_state_nxt = bite_any ? bite_state : best_state;
+            tb_ok_nxt     = bite_any;
+            state_nxt     = EX_TRACE;
+          end else begin
+            pass_nxt       = pass_r + HI_W'(1);
+            first_step_nxt = 1'b1;
+            state_nxt      = EX_PREP;
+          end
+        end
+      end
+
+      EX_TRACE: begin
+        if (tb_last) begin
+          result_nxt            = '0;
+          result_nxt.iters_used = pass_r;
+          result_nxt.tb_ok      = tb_ok_r;
+          state_nxt             = EX_DONE;
+        end
+      end
+
+      EX_DONE: state_nxt = EX_IDLE;
+
+      default: state_nxt = EX_IDLE;
+    endcase
+
+    // stop at once, nothing of this unit is outstanding on the bus
+    if (abort) begin
+      result_nxt = '0;
+      if (llr_err) begin
+        result_nxt.err        = ERR_PARITY;
+        result_nxt.err_detail = 8'(llr_err_group);
+      end else if (surv_err) begin
+        result_nxt.err        = ERR_PARITY;
+        result_nxt.err_detail = 8'(GRP_SURVIVOR);
+      end
+      state_nxt = EX_DONE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= EX_IDLE;
+      group_r      <= '0;
+      step_r       <= '0;
+      pass_r       <= '0;
+      first_step_r <= 1'b0;
+      feeding_r    <= 1'b0;
+      tb_ok_r      <= 1'b0;
+      end_state_r  <= '0;
+      result_r     <= '0;
+    end else begin
+      state_r      <= state_nxt;
+      group_r      <= group_nxt;
+      step_r       <= step_nxt;
+      pass_r       <= pass_nxt;
+      first_step_r <= first_step_nxt;
+      feeding_r    <= feeding_nxt;
+      tb_ok_r      <= tb_ok_nxt;
+      end_state_r  <= end_state_nxt;
+      result_r     <= result_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start && state_r == EX_IDLE) begin
+      last_step_r <= STEP_W'(i_job.k - K_W'(1));
+      max_iter_r  <= i_job.max_iter;
+      rate3_r     <= i_job.cc_rate;
+    end
+  end
+
+  // llr reads, one step ahead of the acs, never past the end of the pass
+  logic [RAM_RD_LAT-1:0] fetch_valid_r;
+  logic [RAM_RD_LAT-1:0][LO_W-1:0] fetch_lo_r;
+  logic llr_valid_r;
+  logic [LLR_RAMS-1:0][LLR_W-1:0] llr_r;
+  logic [LLR_RAMS-1:0] llr_rerr_r;
+
+  assign fetch_step = (state_r == EX_PREP) ? '0 : step_r + STEP_W'(1);
+  assign fetch = group_r == '0 && !abort &&
+      (state_r == EX_PREP || (state_r == EX_RUN && step_r != last_step_r));
+
+  always_comb begin
+    o_buf_req = '0;
+    for (int j = 0; j < LLR_RAMS; j++) begin
+      if (fetch && (j < 2 || rate3_r)) begin
+        o_buf_req[j].en   = 1'b1;
+        o_buf_req[j].addr = WADDR_W'(fetch_step >> LO_W);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_valid_r <= '0;
+      llr_valid_r   <= 1'b0;
+    end else begin
+      fetch_valid_r <= {fetch_valid_r[RAM_RD_LAT-2:0], fetch};
+      llr_valid_r   <= fetch_valid_r[RAM_RD_LAT-1] && (state_r inside {EX_PREP, EX_RUN});
+    end
+  end
+
+  // lane 0 entries only, p2 unused at rate 1/2
+  always_ff @(posedge i_clk) begin
+    fetch_lo_r <= {fetch_lo_r[RAM_RD_LAT-2:0], fetch_step[LO_W-1:0]};
+    for (int j = 0; j < LLR_RAMS; j++) begin
+      if (j < 2 || rate3_r) begin
+        llr_r[j]      <= i_buf_rsp[j].rdata[ENTRY_W'(fetch_lo_r[RAM_RD_LAT-1])];
+        llr_rerr_r[j] <= i_buf_rsp[j].rerr[ENTRY_W'(fetch_lo_r[RAM_RD_LAT-1])];
+      end else begin
+        llr_r[j]      <= '0;
+        llr_rerr_r[j] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    llr_err_group = '0;
+    if (llr_rerr_r[RAM_SYS]) llr_err_group = 4'(GRP_LLR_SYS);
+    else if (llr_rerr_r[RAM_P1]) llr_err_group = 4'(GRP_LLR_P1);
+    else if (llr_rerr_r[RAM_P2]) llr_err_group = 4'(GRP_LLR_P2);
+  end
+
+  assign llr_err = llr_valid_r && busy && llr_rerr_r != '0;
+
+  // path metrics and acs
+  logic [DEC_W-1:0] dec;
+  logic [CC_STATES-1:0][PM_W-1:0] metric;
+  logic [CC_STATES-1:0][STATE_W-1:0] tag;
+  logic [CC_ACS-1:0][PM_W-1:0] acs_diff;
+  logic [2:0][STATE_W:0] gen;
+
+  assign acs_en = (state_r == EX_RUN) && !abort;
+  assign gen[0] = i_job.g0;
+  assign gen[1] = i_job.g1;
+  assign gen[2] = i_job.cc_rate ? i_job.g2 : '0;
+
+  wfec_vit_acs #(
+      .STATE_W(STATE_W),
+      .UNITS  (CC_ACS)
+  ) u_acs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_start && state_r == EX_IDLE),
+      .i_gen       (gen),
+      .i_bm_load   (llr_valid_r && busy),
+      .i_llr       (llr_r),
+      .i_acs       (acs_en),
+      .i_group     (group_r),
+      .i_first_step(first_step_r),
+      .o_dec       (dec),
+      .o_metric    (metric),
+      .o_tag       (tag),
+      .o_diff      (acs_diff)
+  );
+
+  // best state and best biting state, after every pass
+  wfec_vit_best #(
+      .STATE_W(STATE_W),
+      .UNITS  (CC_ACS)
+  ) u_best (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (state_r == EX_SEARCH && feeding_r),
+      .i_group     (group_r),
+      .i_metric    (metric),
+      .i_tag       (tag),
+      .o_done      (best_done),
+      .o_best      (best_state),
+      .o_best_bites(best_bites),
+      .o_bite_any  (bite_any),
+      .o_bite_state(bite_state)
+  );
+
+  // survivor RAM, decisions registered before the write
+  logic dec_valid_r;
+  logic [DEC_W-1:0] dec_r;
+  logic [SURV_AW-1:0] dec_addr_r;
+  logic surv_en;
+  logic [SURV_AW-1:0] surv_addr;
+  logic [DEC_W-1:0] surv_rdata;
+  logic surv_rerr;
+  logic inject_armed_r;
+  logic inject_surv;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_valid_r <= 1'b0;
+    end else begin
+      dec_valid_r <= acs_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dec_r      <= dec;
+    dec_addr_r <= {step_r, group_r};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inject_armed_r <= 1'b1;
+    end else begin
+      inject_armed_r <= !o_inject_taken;
+    end
+  end
+
+  assign inject_surv = dec_valid_r && inject_armed_r && i_inject_group == GRP_SURVIVOR;
+  assign o_inject_taken = inject_surv;
+
+  assign tb_group = (rd_count_r == '0) ? end_state_r[6:5] :
+                    (rd_count_r == (STEP_W + 1)'(1)) ? end_state_r[5:4] :
+                    (rd_count_r == (STEP_W + 1)'(2)) ? end_state_r[4:3] : tb_state_r[3:2];
+  assign surv_en = dec_valid_r || tb_read;
+  assign surv_addr = dec_valid_r ? dec_addr_r : {rd_step_r, tb_group};
+
+  wfec_ram_sp #(
+      .DEPTH (SURV_DEPTH),
+      .UNITS (1),
+      .UNIT_W(DEC_W)
+  ) u_surv_ram (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_en    (surv_en),
+      .i_we    (dec_valid_r),
+      .i_addr  (surv_addr),
+      .i_wmask (1'b1),
+      .i_wdata (dec_r),
+      .i_inject(inject_surv),
+      .o_rdata (surv_rdata),
+      .o_rerr  (surv_rerr)
+  );
+
+  // traceback, a read three steps ahead of the decision it feeds
+  logic [RAM_RD_LAT-1:0] tb_pipe_r;
+  logic word_valid_r;
+  logic [DEC_W-1:0] word_r;
+  logic word_err_r;
+  logic tb_bit;
+  logic [OUT_BUFS-1:0][CC_KMAX-1:0] out_bits_r;
+
+  assign tb_read  = (state_r == EX_TRACE) && !abort && rd_count_r <= (STEP_W + 1)'(last_step_r);
+  assign tb_bit   = word_r[{tb_state_r[STATE_W-1], tb_state_r[DEC_BIT_W-2:0]}];
+  assign tb_last  = word_valid_r && proc_step_r == '0;
+  assign surv_err = word_valid_r && word_err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tb_pipe_r    <= '0;
+      word_valid_r <= 1'b0;
+    end else begin
+      tb_pipe_r    <= {tb_pipe_r[RAM_RD_LAT-2:0], tb_read};
+      word_valid_r <= tb_pipe_r[RAM_RD_LAT-1] && state_r == EX_TRACE && !abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    word_r     <= surv_rdata;
+    word_err_r <= surv_rerr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r != EX_TRACE) begin
+      rd_count_r  <= '0;
+      rd_step_r   <= last_step_r;
+      proc_step_r <= last_step_r;
+      tb_state_r  <= end_state_nxt;
+    end else begin
+      if (tb_read) begin
+        rd_count_r <= rd_count_r + (STEP_W + 1)'(1);
+        rd_step_r  <= rd_step_r - STEP_W'(1);
+      end
+      if (word_valid_r) begin
+        proc_step_r <= proc_step_r - STEP_W'(1);
+        tb_state_r  <= {tb_state_r[STATE_W-2:0], tb_bit};
+      end
+    end
+  end
+
+  // output buffers: one filled by the running job, one held for write-back
+  logic exec_buf_r;
+  logic held_r;
+  logic wb_buf_r;
+  logic wb_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exec_buf_r <= 1'b1;
+      held_r     <= 1'b0;
+      wb_buf_r   <= 1'b0;
+    end else begin
+      if (i_start && state_r == EX_IDLE) exec_buf_r <= !held_r;
+      if (tb_last && !abort) held_r <= exec_buf_r;
+      if (i_wb_start) wb_buf_r <= held_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (word_valid_r && state_r == EX_TRACE) begin
+      out_bits_r[exec_buf_r][proc_step_r] <= tb_state_r[STATE_W-1];
+    end
+  end
+
+  wfec_vit_wb u_wb (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (i_wb_start),
+      .i_job           (i_wb_job),
+      .i_flush         (i_wb_flush),
+      .o_done          (o_wb_done),
+      .o_result        (o_wb_result),
+      .o_busy          (wb_busy),
+      .i_bits          (out_bits_r[wb_buf_r]),
+      .o_out_req_valid (o_out_req_valid),
+      .o_out_req       (o_out_req),
+      .i_out_req_ready (i_out_req_ready),
+      .o_out_beat_valid(o_out_beat_valid),
+      .o_out_beat      (o_out_beat),
+      .i_out_beat_ready(i_out_beat_ready),
+      .i_out_done      (i_out_done),
+      .i_out_err       (i_out_err),
+      .i_out_resp      (i_out_resp),
+      .o_out_flush     (o_out_flush)
+  );
+
+  assign o_done   = (state_r == EX_DONE);
+  assign o_result = o_done ? result_r : '0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{i_job, acs_diff};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == EX_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_start |-> !wb_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start |-> 32'(i_job.k) >= CC_KMIN && 32'(i_job.k) <= CC_KMAX &&
+                   i_job.max_iter != '0 && i_job.max_iter <= 4'd4);
+  // the running job never writes the buffer under write-back
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   wb_busy && state_r == EX_TRACE |-> wb_buf_r != exec_buf_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dec_valid_r && tb_read));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   llr_valid_r && busy |-> group_r == LAST_GROUP);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   acs_en && group_r == '0 && step_r != '0 |-> !first_step_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   word_valid_r && tb_read |-> proc_step_r == rd_step_r + STEP_W'(3));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_r <= HI_W'(4));
+`endif
+
+endmodule
