@@ -55,13 +55,13 @@ module wfec_iter_crc
 
   // eight Horner steps of a product, coefficient MSB first
   function automatic logic [CRC_MAX-1:0] crc_mul(
-      input logic [CRC_MAX-1:0] product, input logic [CRC_MAX-1:0] multiplicand,
-      input logic [BYTE_W-1:0] coeff, input logic [CRC_MAX-1:0] poly);
+      input logic [CRC_MAX-1:0] partial, input logic [CRC_MAX-1:0] multiplicand,
+      input logic [BYTE_W-1:0] digits, input logic [CRC_MAX-1:0] poly);
     logic [CRC_MAX-1:0] next;
-    next = product;
+    next = partial;
     for (int i = BYTE_W - 1; i >= 0; i--) begin
       next = {next[CRC_MAX-2:0], 1'b0} ^ (next[CRC_MAX-1] ? poly : '0);
-      if (coeff[i]) next = next ^ multiplicand;
+      if (digits[i]) next = next ^ multiplicand;
     end
     return next;
   endfunction
