@@ -32,7 +32,8 @@ Findings
      - high
      - The recovery figure counts from the later of the event and the
        completion write of the job ahead, with ring space free.
-     - not yet written (recovery timing tests)
+     - ``builtin_err_*`` (recovery time measured for the oldest and a younger
+       job)
    * - 3
      - A completion write gets SLVERR and the engine halts. Jobs behind it
        never complete, the engine is never idle and ``RING_SIZE`` cannot
@@ -54,7 +55,7 @@ Findings
      - medium
      - HARQ write-back happens in Write-back, only for a job without error,
        and the completion reports none, partial or full.
-     - not built yet (HARQ)
+     - ``harq_failed_first``, ``harq_two_attempts``
    * - 6
      - At M = 416 window 0 writes a segment's start metric before the
        previous segment's last window reads it, and at M = 64 the two meet
@@ -68,7 +69,7 @@ Findings
        and 6.
      - high
      - The load stream has a raw mode for encoder input.
-     - not built yet (encoders)
+     - ``enc_tc``, ``enc_cc``
    * - 8
      - With P1 and P2 in one RAM each parity beat needs two writes, and the
        first K = 4096 load overruns its budget.
@@ -88,7 +89,8 @@ Findings
      - high
      - Viterbi path metrics are 11 bits in flops. The formal spread check
        covers the Viterbi ACS.
-     - not built yet (Viterbi decoder)
+     - ``cc_k40``, ``cc_k512``, ``formal/vit`` (bounded), Viterbi unit
+       testbench
    * - 11
      - The final CRC at one bit per lane a cycle takes 1,024 cycles at
        M = 1,024.
@@ -102,33 +104,33 @@ Findings
      - high
      - A job's HARQ read waits until every older HARQ job has finished its
        write-back or stopped.
-     - not built yet (HARQ), rule in the specification
+     - ``harq_back_to_back``
    * - 13
      - The first attempt of a block with ``harq_en`` combines with stale
        contents of the HARQ buffer.
      - medium
      - Descriptor bit ``harq_first`` skips the read and still writes back.
-     - not built yet (HARQ), rule in the specification
+     - ``harq_two_attempts`` (first attempt with ``harq_first``)
    * - 14
      - An abort or bus error stops a job whose read never returns. Only a
        watchdog flush had a drain limit, so the engine waits forever.
      - high
      - Every stop starts the drain timer, and its expiry halts the engine
        with the bus-hang cause.
-     - not yet written at the top level
+     - ``builtin_err_hang``
    * - 15
      - Two long jobs are queued with a watchdog set for one. Counting from
        load to completion kills the second while it only waits.
      - medium
      - The watchdog counts only while the job occupies Load, Execute or
        Write-back.
-     - not yet written at the top level
+     - ``builtin_err_wdog_pause``
    * - 16
      - With a ring of two entries, three jobs can be in flight and two share
        a ring index, so ``ABORT`` is ambiguous.
      - medium
      - Fetch stops while the jobs in flight equal the ring size.
-     - ``tc_ring2``
+     - ``builtin_err_small_ring``, ``tc_ring2``
 
 Lesser points, also fixed in the plan: an ``ABORT`` naming a job whose
 completion record is formed is an abort miss, the phase bit starts at 1 after
