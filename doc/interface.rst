@@ -305,8 +305,9 @@ Jobs pass through the steps below in ring order. Each step holds one job.
    the ring size). ``CPL_TAIL`` advances when the record's write response
    arrives with OKAY.
 
-The input buffer has two halves, so one job can load while the previous one
-executes. A job waiting for ring space holds the completion step and the jobs
+Firmware can write a descriptor slot again only after the completion record
+of the job that used it has been written. The input buffer has two halves, so
+one job can load while the previous one executes. A job waiting for ring space holds the completion step and the jobs
 behind it wait.
 
 Admission checks
@@ -697,10 +698,13 @@ A write response other than OKAY on a completion write cannot be reported in
 the ring. The engine halts with cause 1 and ``FATAL_ADDR`` set to the record's
 address.
 
-On a halt the engine stops fetching, stops every job in flight, drops fetched
-descriptors, waits for outstanding responses, sets ``STATUS.halted``,
-``IRQ_STATUS[1]`` and ``FATAL_INFO`` (cause, and ``CPL_TAIL`` as the pointer of
-the first job without a completion). No further completion records are
+A halt sets ``STATUS.halted``, ``IRQ_STATUS[1]`` and ``FATAL_INFO`` (cause,
+and ``CPL_TAIL`` as the pointer of the first job without a completion) in the
+cycle after its cause. The engine then stops fetching, stops every job in
+flight, drops fetched descriptors and waits for outstanding responses, with
+``STATUS.busy`` set. A completion write that is in flight when the halt starts
+still advances ``CPL_TAIL`` if it succeeds, and the pointer in ``FATAL_INFO`` is
+updated when the engine has drained. No further completion records are
 written. Once drained the engine is not busy, and a ``RING_SIZE`` write restarts
 it. A slave that never responds keeps the engine busy until reset.
 

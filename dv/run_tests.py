@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import hashlib
 import json
+import os
 import re
 import subprocess
 import sys
@@ -18,15 +19,26 @@ FILELIST = ROOT / 'rtl' / 'wfec.f'
 
 TB_FILES = ['dv/tb/wfec_tb_pkg.sv', 'dv/tb/wfec_tb_apb_if.sv',
             'dv/tb/wfec_tb_axi_mem.sv', 'dv/tb/wfec_tb_runner.sv',
-            'dv/tb/wfec_tb_directed.sv', 'dv/tb/wfec_tb_top.sv']
+            'dv/tb/wfec_tb_directed.sv', 'dv/tb/wfec_tb_err.sv',
+            'dv/tb/wfec_tb_top.sv']
 SELFTEST_FILES = ['rtl/wfec_pkg.sv', 'dv/tb/wfec_tb_pkg.sv',
                   'dv/tb/wfec_tb_axi_mem.sv', 'dv/tb/wfec_tb_selftest.sv']
 VERILATOR = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal',
              '-Wno-WIDTHEXPAND', '-Wno-WIDTHTRUNC', '--timescale', '1ns/1ps',
-             '--build-jobs', '2']
+             '--build-jobs', str(min(8, os.cpu_count() or 2)),
+             # the testbench's timed processes become one very large C++ function,
+             # which compiles in minutes instead of tens of minutes without optimization
+             '-MAKEFLAGS', 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0']
 
 BUILTIN = ['builtin_regs', 'builtin_ring', 'builtin_irq', 'builtin_fatal',
            'builtin_reset', 'builtin_admit']
+
+# error tests take their jobs and expected results from this case
+ERROR_TESTS = ['builtin_err_bus', 'builtin_err_illegal', 'builtin_err_parity',
+               'builtin_err_wdog', 'builtin_err_wdog_pause', 'builtin_err_abort',
+               'builtin_err_abort_full', 'builtin_err_abort_miss',
+               'builtin_err_small_ring', 'builtin_err_hang', 'builtin_err_fatal']
+ERROR_CATALOG = 'err_jobs'
 
 # scenario tests run again with a reset in mid-traffic, then from the start
 VARIANTS = {
@@ -141,13 +153,14 @@ def simulate(binary, args, log, timeout):
     return 'FAIL', detail, seconds
 
 
-def scenario(case):
+def scenario(case, out_name=None):
     path = CASES / f'{case}.json'
     if not path.exists():
         return None, 'MISSING', f'no case file {path.relative_to(ROOT)}'
     if not GENERATOR.exists():
         return None, 'MISSING', f'no generator {GENERATOR.relative_to(ROOT)}'
-    out = BUILD / f'{case}.scn'
+    # tests that share a case run in parallel, so each writes its own copy
+    out = BUILD / f'{out_name or case}.scn'
     done = subprocess.run([sys.executable, str(GENERATOR), str(path), '-o',
                            str(out), '--features', build_features()],
                           cwd=ROOT, capture_output=True, text=True)
@@ -192,6 +205,14 @@ def run_test(name, binaries, seed, timeout):
         return simulate(selftest, common, log, timeout)
     if name in BUILTIN:
         return simulate(tb, common + [f'+test={name}'], log, timeout)
+    if name in ERROR_TESTS:
+        started = time.monotonic()
+        scn, status, detail = scenario(ERROR_CATALOG, name)
+        if scn is None:
+            return status, detail, time.monotonic() - started
+        status, detail, _ = simulate(
+            tb, common + [f'+test={name}', f'+scn={scn}'], log, timeout)
+        return status, detail, time.monotonic() - started
     case, extra = VARIANTS.get(name, (name, []))
     started = time.monotonic()
     scn, status, detail = scenario(case)
@@ -207,10 +228,11 @@ def run_test(name, binaries, seed, timeout):
 
 def all_tests():
     cases = sorted(p.stem for p in CASES.glob('*.json'))
-    return ['tb_selftest'] + BUILTIN + cases + sorted(VARIANTS)
+    return ['tb_selftest'] + BUILTIN + ERROR_TESTS + cases + sorted(VARIANTS)
 
 
 def main():
+    global BUILD
     parser = argparse.ArgumentParser(
         description='Build the Verilator testbench and run the test suite.')
     parser.add_argument('tests', nargs='*', help='tests to run (default all)')
@@ -221,7 +243,10 @@ def main():
     parser.add_argument('--timeout', type=int, default=DEFAULT_TIMEOUT,
                         help='seconds per test')
     parser.add_argument('--list', action='store_true', help='list the tests')
+    parser.add_argument('--build', type=Path, default=BUILD,
+                        help='build and log folder (default build/tb)')
     args = parser.parse_args()
+    BUILD = args.build.resolve()
 
     known_tests = all_tests()
     if args.list:

@@ -220,7 +220,7 @@ module wfec_ctrl
       end
       REG_STATUS: begin
         apb_err   = i_pwrite;
-        read_data = {15'd0, jobs_in_flight, 5'd0, halted_r, busy, enable_r};
+        read_data = {15'd0, jobs_in_flight, 5'd0, halted_r || halting_r, busy, enable_r};
       end
       REG_CTRL: begin
         apb_err   = i_pwrite && strb_bad;
@@ -416,16 +416,18 @@ module wfec_ctrl
     if (i_inject_taken) inject_nxt = '0;
     if (wr_inject) inject_nxt = i_pwdata[INJECT_W-1:0];
 
+    // a hung slave may never let the halt drain, so the halt is reported when it starts
     if (halt_start) begin
       halting_nxt = 1'b1;
       halt_cause_nxt = cpl_fail ? FATAL_CPL_WRITE : FATAL_BUS_HANG;
       if (cpl_fail) fatal_addr_nxt = cw_addr_r;
+      irq_fatal_nxt = 1'b1;
+      fatal_cause_nxt = cpl_fail ? FATAL_CPL_WRITE : FATAL_BUS_HANG;
+      fatal_ptr_nxt = cpl_tail_r;
     end
     if (halt_done) begin
       halting_nxt = 1'b0;
       halted_nxt = 1'b1;
-      irq_fatal_nxt = 1'b1;
-      fatal_cause_nxt = halt_cause_r;
       fatal_ptr_nxt = cpl_tail_r;
     end
 

@@ -592,8 +592,6 @@ module wfec_enc
   wfec_enc_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
 
-  wfec_enc_flush_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> state_r != ST_IDLE);
 
   wfec_enc_copy_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

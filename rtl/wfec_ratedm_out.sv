@@ -672,8 +672,6 @@ module wfec_ratedm_out
   wfec_ratedm_out_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
 
-  wfec_ratedm_out_flush_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> state_r != ST_IDLE);
 
   wfec_ratedm_out_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -61,6 +61,7 @@ module wfec_tb_axi_mem
     int unsigned beats;
     int unsigned beat;
     longint unsigned ready_cycle;
+    bit hang;
   } read_burst_t;
 
   typedef struct {
@@ -88,9 +89,17 @@ module wfec_tb_axi_mem
     logic [1:0] resp;
   } error_range_t;
 
+  // handshake log, kept only while logging is on
+  typedef struct {
+    longint unsigned cycle;
+    logic [AXI_AW-1:0] addr;
+    logic [1:0] resp;
+  } bus_event_t;
+
   // backing store and settings
   byte unsigned memory[longint unsigned];
   error_range_t error_ranges[$];
+  error_range_t hang_ranges[$];
   int unsigned rd_latency = 1;
   int unsigned wr_latency = 1;
   int unsigned ar_stall = 0;
@@ -126,6 +135,13 @@ module wfec_tb_axi_mem
   longint unsigned watch_ok = 0;
   longint unsigned last_b_cycle = 0;
 
+  // AR and AW carry the burst address, R the beat address, B the burst address
+  bit logging = 1'b0;
+  bus_event_t ar_log[$];
+  bus_event_t r_log[$];
+  bus_event_t aw_log[$];
+  bus_event_t b_log[$];
+
   function automatic void configure(int unsigned read_lat, int unsigned write_lat,
                                     int unsigned ar_pct, int unsigned aw_pct, int unsigned w_pct,
                                     int unsigned r_pct, int unsigned b_pct, longint unsigned seed);
@@ -155,6 +171,44 @@ module wfec_tb_axi_mem
 
   function automatic void clear_errors();
     error_ranges.delete();
+  endfunction
+
+  // a read burst that touches [low, high) is accepted and never answered
+  function automatic void add_hang(logic [AXI_AW-1:0] low, logic [AXI_AW-1:0] high);
+    error_range_t range;
+    range.write = 1'b0;
+    range.low   = low;
+    range.high  = high;
+    range.resp  = RESP_OKAY;
+    hang_ranges.push_back(range);
+  endfunction
+
+  function automatic void clear_hangs();
+    hang_ranges.delete();
+  endfunction
+
+  function automatic bit hangs(logic [AXI_AW-1:0] low, logic [AXI_AW-1:0] high);
+    foreach (hang_ranges[i])
+    if (low < hang_ranges[i].high && high > hang_ranges[i].low) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void start_log();
+    ar_log.delete();
+    r_log.delete();
+    aw_log.delete();
+    b_log.delete();
+    logging = 1'b1;
+  endfunction
+
+  function automatic void log_event(ref bus_event_t log[$], input logic [AXI_AW-1:0] addr,
+                                    input logic [1:0] resp);
+    bus_event_t entry;
+    if (!logging) return;
+    entry.cycle = cycle;
+    entry.addr  = addr;
+    entry.resp  = resp;
+    log.push_back(entry);
   endfunction
 
   // with the guard on, a write outside every listed range is an error
@@ -193,6 +247,46 @@ module wfec_tb_axi_mem
 
   function automatic int unsigned responses_waiting();
     return resp_queue.size();
+  endfunction
+
+  // cycle of the first handshake at or after a cycle with an address in [low, high), 0 for none
+  function automatic longint unsigned first_in(ref bus_event_t log[$], input logic [AXI_AW-1:0] low,
+                                               input logic [AXI_AW-1:0] high,
+                                               input longint unsigned after, input bit errors_only);
+    int first;
+    int last;
+    first = 0;
+    last  = log.size();
+    while (first < last) begin
+      int middle;
+      middle = (first + last) / 2;
+      if (log[middle].cycle < after) first = middle + 1;
+      else last = middle;
+    end
+    for (int i = first; i < log.size(); i++)
+    if (log[i].addr >= low && log[i].addr < high && (!errors_only || log[i].resp != RESP_OKAY))
+      return log[i].cycle;
+    return 0;
+  endfunction
+
+  function automatic longint unsigned first_event(string channel, logic [AXI_AW-1:0] low,
+                                                  logic [AXI_AW-1:0] high, longint unsigned after,
+                                                  bit errors_only);
+    case (channel)
+      "ar": return first_in(ar_log, low, high, after, errors_only);
+      "r": return first_in(r_log, low, high, after, errors_only);
+      "aw": return first_in(aw_log, low, high, after, errors_only);
+      "b": return first_in(b_log, low, high, after, errors_only);
+      default: return 0;
+    endcase
+  endfunction
+
+  // cycle of the latest OKAY response of a write burst that starts in [low, high), 0 for none
+  function automatic longint unsigned last_okay(logic [AXI_AW-1:0] low, logic [AXI_AW-1:0] high);
+    for (int i = b_log.size() - 1; i >= 0; i--)
+    if (b_log[i].addr >= low && b_log[i].addr < high && b_log[i].resp == RESP_OKAY)
+      return b_log[i].cycle;
+    return 0;
   endfunction
 
   function automatic void write_byte(longint unsigned addr, byte unsigned value);
@@ -292,19 +386,23 @@ module wfec_tb_axi_mem
         burst.beats = int'(i_arlen) + 1;
         burst.beat = 0;
         burst.ready_cycle = cycle + rd_latency - 1;
+        burst.hang = hangs(i_araddr, i_araddr + AXI_AW'(burst.beats * AXI_SW));
         read_queue.push_back(burst);
         ar_count++;
+        log_event(ar_log, i_araddr, RESP_OKAY);
       end
       o_arready <= !rng_ar.chance(ar_stall);
 
       // read data, in order
       if (o_rvalid && i_rready) begin
         r_beats++;
+        log_event(r_log, read_queue[0].addr + AXI_AW'(read_queue[0].beat * AXI_SW), o_rresp);
         read_queue[0].beat++;
         if (read_queue[0].beat == read_queue[0].beats) void'(read_queue.pop_front());
       end
       if (!o_rvalid || i_rready) begin
-        if (read_queue.size() > 0 && cycle >= read_queue[0].ready_cycle && !rng_r.chance(
+        if (read_queue.size() > 0 && !read_queue[0].hang && cycle >= read_queue[0].ready_cycle &&
+            !rng_r.chance(
                 r_gap
             )) begin
           logic [AXI_AW-1:0] beat_addr;
@@ -333,6 +431,7 @@ module wfec_tb_axi_mem
         write_queue.push_back(burst);
         writes_open++;
         aw_count++;
+        log_event(aw_log, i_awaddr, RESP_OKAY);
       end
       o_awready <= !rng_aw.chance(aw_stall);
 
@@ -403,6 +502,7 @@ module wfec_tb_axi_mem
         resp = resp_queue.pop_front();
         writes_open--;
         last_b_cycle = cycle;
+        log_event(b_log, resp.addr, resp.resp);
         if (resp.resp == RESP_OKAY && resp.addr >= watch_low && resp.addr < watch_high) watch_ok++;
       end
       if (!o_bvalid || i_bready) begin

@@ -160,6 +160,13 @@ module wfec_tb_top;
       .apb    (apb)
   );
 
+  wfec_tb_err u_err (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_irq  (irq),
+      .apb    (apb)
+  );
+
   // reset control
   bit reset_probe = 1'b0;
 
@@ -240,6 +247,8 @@ module wfec_tb_top;
         test_name = {"scenario ", scenario_file};
         u_runner.run_file(scenario_file);
       end
+    end else if (test_name.len() > 12 && test_name.substr(0, 11) == "builtin_err_") begin
+      u_err.run(test_name);
     end else begin
       u_directed.run(test_name);
     end
