@@ -290,9 +290,9 @@ package wfec_tb_pkg;
       ok = (slot == entry.slot) && (w0 === entry.w0) && (w1 === entry.w1) && (w3 === entry.w3);
       if (ok) begin
         matched++;
-        if (verbose > 0)
-          note($sformatf(
-               "cpl %0d slot %0d ok: %s cycles %0d", compared, slot, cpl_fields(w0, w1), w2));
+        // the cycle count is informative, so it is logged and never compared
+        note($sformatf(
+             "cpl %0d slot %0d ok: %s cycles %0d", compared, slot, cpl_fields(w0, w1), w2));
       end else begin
         fail($sformatf(
              "cpl %0d (scenario line %0d) at slot %0d differs%s",
