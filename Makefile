@@ -1,0 +1,118 @@
+BUILD ?= build
+FILELIST ?= rtl/wfec.f
+TOP ?= wfec_top
+PYTHON ?= python3
+JOBS ?= 2
+NUM_CORES ?= $(shell nproc)
+
+# every dv/unit/<unit>/run.sh runs, and these must be there
+UNIT_TBS := arp siso vit
+
+# units whose mutants join the run, once their tests pass
+MUTANT_UNITS ?= wfec_ctrl wfec_dma wfec_ratedm wfec_llr_buf wfec_arp wfec_siso wfec_iter wfec_vit wfec_enc
+MUTANT_TIMEOUT ?= 900
+
+# keep yosys and abc temporaries on a short path
+export TMPDIR ?= /tmp
+
+SRAM_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+SYN_WORK = $(abspath $(BUILD))/syn
+SYN_RESULTS = $(SYN_WORK)/results/ihp-sg13g2/wfec/base
+SYN_REPORTS = $(SYN_WORK)/reports/ihp-sg13g2/wfec/base
+
+.PHONY: all lint elab test formal mutants mutants-draw ram-map synth model accuracy coverage clean
+
+all: lint elab test
+
+lint:
+	verilator --lint-only -Wall $(wildcard rtl/lint/*.vlt) -f $(FILELIST) --top-module $(TOP)
+	slang -q -Wextra -Werror -f rtl/lint/slang.f -f $(FILELIST) --top $(TOP)
+
+elab:
+	mkdir -p $(BUILD)/elab
+	FILELIST=$(FILELIST) TOP=$(TOP) NETLIST=$(BUILD)/elab/$(TOP).v \
+	  yosys -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
+	@! grep -n '^Warning' $(BUILD)/elab/yosys.log || { echo "elab: yosys warnings above"; exit 1; }
+	@# read_slang ties an undriven net to x, so a whole or partial x assignment marks one
+	@! grep -nE "^ *assign [^=]+ = (\{ *|\{.*, *)?[0-9]+'[bh]x+( *[,}].*)?;" $(BUILD)/elab/$(TOP).v \
+	  || { echo "elab: undriven nets above"; exit 1; }
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+test:
+	@failed=""; \
+	$(PYTHON) dv/run_tests.py || failed="$$failed run_tests"; \
+	for unit in $(UNIT_TBS); do \
+	  [ -f dv/unit/$$unit/run.sh ] || { echo "dv/unit/$$unit/run.sh is missing"; failed="$$failed $$unit"; }; \
+	done; \
+	for script in dv/unit/*/run.sh; do \
+	  [ -f $$script ] || continue; \
+	  echo "unit testbench: $$script"; \
+	  bash $$script || failed="$$failed $$script"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "test failed:$$failed"; exit 1; fi; \
+	echo "test: all passed"
+
+formal:
+	@files="$(wildcard formal/*/*.sby)"; \
+	[ -n "$$files" ] || { echo "formal: no formal/*/*.sby"; exit 1; }; \
+	mkdir -p $(BUILD)/formal; failed=""; \
+	for sby in $$files; do \
+	  name=$$(basename $$sby .sby); \
+	  if (cd $$(dirname $$sby) && sby -f -j $(JOBS) --prefix $(abspath $(BUILD))/formal/$$name $$(basename $$sby)) \
+	     > $(BUILD)/formal/$$name.log 2>&1 \
+	     && grep -q 'DONE (PASS' $(BUILD)/formal/$$name.log \
+	     && ! grep 'DONE (' $(BUILD)/formal/$$name.log | grep -qv 'DONE (PASS'; then \
+	    echo "$$name: PASS"; \
+	  else \
+	    echo "$$name: not PASS, see $(BUILD)/formal/$$name.log"; failed="$$failed $$name"; \
+	  fi; \
+	done; \
+	[ -z "$$failed" ] || { echo "formal failed:$$failed"; exit 1; }
+
+coverage:
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/cov --jobs $(JOBS)
+
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) $(MUTANT_UNITS)
+
+mutants-draw:
+	$(PYTHON) dv/mutants/mutants.py draw
+
+# the wrappers against their own model, with flop arrays and with the PDK's SRAM models
+ram-map:
+	@mkdir -p $(BUILD)/ram_map
+	@for body in flops macros; do \
+	  defines="+define+FUNCTIONAL"; [ $$body = macros ] && defines="$$defines +define+WFEC_SRAM_MACROS"; \
+	  verilator --binary --timing --assert -Wall -j $(JOBS) $$defines $(wildcard rtl/lint/*.vlt) \
+	    -Mdir $(BUILD)/ram_map/$$body --top-module wfec_ram_map_tb -o sim \
+	    -y $(SRAM_VERILOG) +libext+.v \
+	    $(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+	    $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+	    rtl/wfec_ram_sp.sv rtl/wfec_ram_2p.sv \
+	    syn/ram_map/wfec_ram_map_check.sv syn/ram_map/wfec_ram_map_tb.sv \
+	    > $(BUILD)/ram_map/$$body.log 2>&1 || { cat $(BUILD)/ram_map/$$body.log; exit 1; }; \
+	  $(BUILD)/ram_map/$$body/sim > $(BUILD)/ram_map/$$body.run 2>&1; status=$$?; \
+	  grep -v '^- ' $(BUILD)/ram_map/$$body.run; \
+	  [ $$status -eq 0 ] || exit 1; \
+	done
+
+ORFS = cd $(SYN_WORK) && MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(NUM_CORES)
+
+synth: ram-map
+	mkdir -p $(SYN_WORK)
+	$(ORFS) synth
+	$(ORFS) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta_slow > /dev/null
+	cp $(SYN_WORK)/logs/ihp-sg13g2/wfec/base/sta_slow.log $(SYN_REPORTS)/sta_slow.txt
+	$(PYTHON) scripts/synth_report.py $(SYN_REPORTS)/synth_stat.txt $(SYN_REPORTS)/sta_slow.txt
+
+model:
+	$(PYTHON) -m pytest -q dv/model/tests
+
+accuracy:
+	$(PYTHON) dv/model/accuracy_turbo.py
+	$(PYTHON) dv/model/accuracy_viterbi.py
+
+clean:
+	rm -rf $(BUILD)
