@@ -1,0 +1,60 @@
+export DESIGN_NAME = wfec_top
+export DESIGN_NICKNAME = wfec
+export PLATFORM = ihp-sg13g2
+
+WFEC_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+
+export VERILOG_FILES = $(addprefix $(WFEC_ROOT)/,$(shell grep -v -e '^ *//' -e '^ *\#' -e '^ *$$' $(WFEC_ROOT)/rtl/wfec.f))
+export VERILOG_DEFINES = -DWFEC_SRAM_MACROS
+export SDC_FILE = $(WFEC_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Each top-level instance keeps its own module, under the name slang gives it, so that area can be
+# reported per instance. Everything below an instance is flattened into it.
+WFEC_INSTANCES = $(shell sed -nE 's/^ *(wfec_[a-z0-9_]+) +(u_[a-z0-9_]+)( .*|)$$/\1 \2/p' $(WFEC_ROOT)/rtl/wfec_top.sv)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+export SYNTH_KEEP_MODULES = $(join $(addsuffix $$wfec_top.,$(filter wfec_%,$(WFEC_INSTANCES))),$(filter u_%,$(WFEC_INSTANCES)))
+
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# SRAM macros the RAM wrappers can choose from
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = \
+  RM_IHPSG13_1P_64x64_c2_bm_bist \
+  RM_IHPSG13_1P_256x8_c3_bm_bist \
+  RM_IHPSG13_1P_256x16_c2_bm_bist \
+  RM_IHPSG13_1P_256x32_c2_bm_bist \
+  RM_IHPSG13_1P_256x48_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist \
+  RM_IHPSG13_1P_512x8_c3_bm_bist \
+  RM_IHPSG13_1P_512x16_c2_bm_bist \
+  RM_IHPSG13_1P_512x32_c2_bm_bist \
+  RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x8_c2_bm_bist \
+  RM_IHPSG13_1P_1024x16_c2_bm_bist \
+  RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist \
+  RM_IHPSG13_1P_2048x64_c2_bm_bist \
+  RM_IHPSG13_1P_4096x8_c3_bm_bist \
+  RM_IHPSG13_1P_4096x16_c3_bm_bist \
+  RM_IHPSG13_2P_256x8_c2_bm_bist \
+  RM_IHPSG13_2P_256x16_c2_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist \
+  RM_IHPSG13_2P_512x8_c2_bm_bist \
+  RM_IHPSG13_2P_512x16_c2_bm_bist \
+  RM_IHPSG13_2P_512x32_c2_bm_bist \
+  RM_IHPSG13_2P_1024x16_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist
+
+export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+
+# The slang frontend black-boxes the cells of ADDITIONAL_LIBS, which keeps it from looking for macro sources.
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)

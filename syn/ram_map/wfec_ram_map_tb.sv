@@ -1,0 +1,60 @@
+module wfec_ram_map_tb;
+
+  localparam int unsigned CONFIGS = 6;
+  localparam int unsigned DEPTHS[CONFIGS] = '{192, 1536, 96, 192, 600, 64};
+  localparam int unsigned UNIT_COUNTS[CONFIGS] = '{32, 4, 4, 8, 3, 1};
+  localparam int unsigned UNIT_WIDTHS[CONFIGS] = '{6, 7, 80, 4, 10, 54};
+
+  logic clk;
+  logic rst_n = 1'b0;
+  logic [CONFIGS-1:0] done;
+  int checks[CONFIGS];
+  int errors[CONFIGS];
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  for (genvar i = 0; i < CONFIGS; i++) begin : g_config
+    wfec_ram_map_check #(
+        .DEPTH (DEPTHS[i]),
+        .UNITS (UNIT_COUNTS[i]),
+        .UNIT_W(UNIT_WIDTHS[i]),
+        .SEED  (i + 1)
+    ) u_check (
+        .i_clk   (clk),
+        .i_rst_n (rst_n),
+        .o_done  (done[i]),
+        .o_checks(checks[i]),
+        .o_errors(errors[i])
+    );
+  end
+
+  initial begin
+    automatic int total_checks = 0;
+    automatic int total_errors = 0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    wait (&done);
+    for (int i = 0; i < CONFIGS; i++) begin
+      $display("%0d x %0d x %0d: %0d checks, %0d errors", DEPTHS[i], UNIT_COUNTS[i],
+               UNIT_WIDTHS[i], checks[i], errors[i]);
+      total_checks += checks[i];
+      total_errors += errors[i];
+      // every configuration must have compared a fair share of reads
+      if (checks[i] < 1000) total_errors++;
+    end
+`ifdef WFEC_SRAM_MACROS
+    $display("ram map with SRAM macros: %0d checks, %0d errors", total_checks, total_errors);
+`else
+    $display("ram map with flop arrays: %0d checks, %0d errors", total_checks, total_errors);
+`endif
+    if (total_errors != 0) $fatal(1, "ram map failed");
+    $finish;
+  end
+
+  initial begin
+    #10ms;
+    $fatal(1, "ram map timed out");
+  end
+
+endmodule
