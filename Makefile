@@ -40,7 +40,7 @@ elab:
 
 test:
 	@failed=""; \
-	$(PYTHON) dv/run_tests.py || failed="$$failed run_tests"; \
+	$(PYTHON) dv/run_tests.py -j $(JOBS) || failed="$$failed run_tests"; \
 	for unit in $(UNIT_TBS); do \
 	  [ -f dv/unit/$$unit/run.sh ] || { echo "dv/unit/$$unit/run.sh is missing"; failed="$$failed $$unit"; }; \
 	done; \
