@@ -20,7 +20,7 @@ SYN_WORK = $(abspath $(BUILD))/syn
 SYN_RESULTS = $(SYN_WORK)/results/ihp-sg13g2/wfec/base
 SYN_REPORTS = $(SYN_WORK)/reports/ihp-sg13g2/wfec/base
 
-.PHONY: all lint elab test formal mutants mutants-draw ram-map synth model accuracy coverage clean
+.PHONY: all lint elab test formal mutants mutants-draw ram-map synth model-test accuracy coverage clean
 
 all: lint elab test
 
@@ -40,6 +40,7 @@ elab:
 
 test:
 	@failed=""; \
+	$(PYTHON) -m pytest -q dv/model/tests || failed="$$failed model"; \
 	$(PYTHON) dv/run_tests.py -j $(JOBS) || failed="$$failed run_tests"; \
 	for unit in $(UNIT_TBS); do \
 	  [ -f dv/unit/$$unit/run.sh ] || { echo "dv/unit/$$unit/run.sh is missing"; failed="$$failed $$unit"; }; \
@@ -107,7 +108,7 @@ synth: ram-map
 	cp $(SYN_WORK)/logs/ihp-sg13g2/wfec/base/sta_slow.log $(SYN_REPORTS)/sta_slow.txt
 	$(PYTHON) scripts/synth_report.py $(SYN_REPORTS)/synth_stat.txt $(SYN_REPORTS)/sta_slow.txt
 
-model:
+model-test:
 	$(PYTHON) -m pytest -q dv/model/tests
 
 accuracy:

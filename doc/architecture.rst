@@ -45,7 +45,9 @@ unit               contents
                    classification, completion writes, interrupt
 ``wfec_dma``       AXI4 master with six clients, burst splitting, LLR
                    unpacking, response capture
-``wfec_ratedm``    load engine: de-matching, repetition, filler, puncture
+``wfec_ratedm``    load engine (de-matching, repetition, filler, puncture, HARQ
+                   combining, raw bits for encoders) and output engine
+                   (encoder rate matching, HARQ write-back)
 ``wfec_llr_buf``   two halves of the SYS, P1 and P2 RAMs with their port
                    multiplexers
 ``wfec_arp``       interleaver address stream and parameter checker
@@ -53,6 +55,10 @@ unit               contents
                    stores
 ``wfec_iter``      half-iteration sequencing, extrinsic RAM and crossbars,
                    hard-decision buffers, CRC, early stop, output packing
+``wfec_vit``       256-state Viterbi decoder, survivor RAM, traceback and
+                   output packing
+``wfec_enc``       turbo and convolutional encoders with the circulation-state
+                   table
 ``wfec_ram_sp``,   RAM wrappers with one parity bit and one error flag per
 ``wfec_ram_2p``    write unit
 ``wfec_fifo``      flop FIFO
@@ -85,6 +91,7 @@ LLR SYS, P1, P2   wfec_llr_buf  192 x (32 entries x (6 + parity)), per  1
 extrinsic         wfec_iter     1,536 x (4 banks x (7 + parity))        1R1W
 hard decisions    wfec_iter     three of 192 x (8 x (4 + parity))       1
 boundary metrics  wfec_siso     96 x (4 lanes x 8 states x 10 bits)     1
+survivors         wfec_vit      2,048 x (64 + parity)                   1
 ================  ============  ======================================  =====
 
 A word of the LLR RAMs holds eight consecutive addresses of all four lanes.
@@ -127,6 +134,34 @@ hard-decision buffer that h wrote. Four partial remainders, one per segment,
 take eight bits a cycle each and are combined by multiplication by
 ``x**M mod g``. A third buffer holds the returned decisions for write-back
 while the next job executes.
+
+Viterbi decoder
+---------------
+
+Sixty-four add-compare-select units cover the 256 states in four cycles per
+trellis step. Path metrics are 11 bits modulo 2048, and each state carries the
+start state of its survivor, so the end of a pass shows without traceback
+whether the best survivor bites. Two pipelined compare trees find the best
+state and the best biting state after each pass. Traceback runs one step a
+cycle through the survivor RAM into one of two output buffers, so a job's
+write-back overlaps the next job's decoding.
+
+Encoders and HARQ
+-----------------
+
+Encoder input bypasses the LLR unpacking and is written as one bit per entry
+into the systematic RAM of a half. The turbo encoder first copies the
+interleaved bits into P2 through the interleaver stream, then runs both
+constituents from state zero, looks up the circulation states from
+(Kn mod 7, final state) and runs them again, writing parity over the copy. The
+convolutional encoder seeds its register from the last eight bits. The output
+engine of ``wfec_ratedm`` reads the circular buffer from ``rv_start`` and packs
+E bits.
+
+A HARQ job first writes the stored attempt into every position of its half and
+then adds its LLRs by read-modify-write. Its write-back stores the combined
+values only if the job met no error. A job's HARQ read waits while an older
+HARQ job still holds a half.
 
 Throughput
 ----------
