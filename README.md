@@ -94,6 +94,7 @@ SG13G2 PDK.
 | Viterbi fixed point against exhaustive ML at FER 1e-2, K = 40, 4 passes, 8,000 frames a point | gap at most 0.2 dB | rate 1/2 (561, 753): 0.075 dB, rate 1/3 (557, 663, 711): 0.044 dB | `make accuracy` |
 | recovery after an error or abort, to the completion write | within 2,000 cycles | 106 cycles at most over the bus, parity, watchdog and abort cases | `make test` (`builtin_err_*`) |
 | K = 512 convolutional job, four passes, Execute step | within 8,804 cycles | 8,756 cycles | `make test` (Viterbi unit testbench) |
+| TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,025 cycles | `make test` (`enc_k6144_alone`) |
 | line coverage of `rtl/` under the top-level tests | at least 90% | 98.3% of lines, 96.0% of branch arms | `make coverage` |
 | synthesis, IHP SG13G2 slow corner, before placement | no negative setup slack at 12.5 ns | worst slack -97.7 ns in `wfec_siso`, +3.4 ns or better in every other unit, 560,597 cells, 12.11 mm2 with 65 SRAM macros | `make synth` |
 
