@@ -15,6 +15,7 @@ from wfec_model.job import (CLIENT_CPL, CLIENT_DESC, CLIENT_LOAD,
                             CLIENT_OUT, JobResult, Memory, bus_error,
                             completion_words, ring_slot, run_job)
 from wfec_model.params import conv_ncb, pick_arp, turbo_sizes
+from wfec_model.ratematch import llr_to_bytes, pack_bits, unpack_bits
 from wfec_model.stimulus import (conv_codeword, info_bits,
                                  llr_pattern, turbo_codeword)
 
@@ -23,6 +24,8 @@ OUTPUT_BASE = 0x3000_0000
 RECORD_BYTES = 256
 CRC_POLYS = {1: 0x1021, 2: 0x864CFB}
 CONV_POLYS = {0: (0o561, 0o753, 0), 1: (0o557, 0o663, 0o711)}
+ENCODER_OF = {'TC_DEC': 'TC_ENC', 'CC_DEC': 'CC_ENC'}
+SATURATED = 31
 CLIENTS = {'desc': CLIENT_DESC, 'load': CLIENT_LOAD, 'cpl': CLIENT_CPL,
            'output': CLIENT_OUT}
 ALL_AVAILABLE = {'cc_dec': True, 'enc': True, 'harq': True}
@@ -64,6 +67,10 @@ class Job:
         self.bits = None
         self.error = spec.get('bus_error')
         self.later = []
+        self.fields = None
+        self.info_crc = None
+        self.llr_from = None
+        self.convert = None
 
 
 def apply_raw(words, raw):
@@ -87,6 +94,52 @@ def apply_raw(words, raw):
     return words
 
 
+def bits_to_llr(data, count):
+    bits = unpack_bits(data, count)
+    return llr_to_bytes(np.where(bits == 0, SATURATED, -SATURATED))
+
+
+def link_round_trips(jobs):
+    for job in jobs:
+        spec = job.spec
+        if spec.get('llr_from') is None:
+            continue
+        index = number(spec['llr_from'])
+        if not 0 <= index < job.index:
+            raise ValueError(f'job {job.index}: llr_from must name an '
+                             'earlier job')
+        encoder = jobs[index]
+        if ENCODER_OF.get(spec['op']) != encoder.spec['op']:
+            raise ValueError(f'job {job.index}: llr_from needs a '
+                             f'{ENCODER_OF.get(spec["op"], "matching")} job')
+        for key in ('harq_from', 'bus_error', 'raw', 'llr'):
+            if key in spec:
+                raise ValueError(f'job {job.index}: llr_from does not '
+                                 f'combine with {key}')
+        if encoder.info_crc is not None:
+            raise ValueError(f'job {index}: encoder output is already '
+                             'decoded by another job')
+        crc_len = number(spec.get('crc_len', 0))
+        crc_poly = number(spec.get('crc_poly', CRC_POLYS.get(crc_len, 0)))
+        encoder.info_crc = (crc_len, crc_poly)
+
+        # the decoder inherits the block parameters it leaves out
+        shared = ('k', 'e', 'rv_start', 'cc_rate', 'g')
+        job.spec = {**{key: encoder.spec[key] for key in shared
+                       if key in encoder.spec}, **spec}
+        job.llr_from = encoder
+
+
+def check_round_trip(job, encoder):
+    mismatched = [name for name in ('k', 'e', 'rv_start', 'p0', 'q',
+                                    'cc_rate', 'g')
+                  if name in job.fields
+                  and job.fields[name] != encoder.fields.get(name)]
+    if mismatched:
+        raise ValueError(f'job {job.index}: {", ".join(mismatched)} differ '
+                         f'from encoder job {encoder.index}')
+
+
 def build_job(job, rng, memory, inputs, outputs, jobs):
     spec = job.spec
     shared = spec.get('harq_from')
@@ -96,6 +149,8 @@ def build_job(job, rng, memory, inputs, outputs, jobs):
             raise ValueError(f'job {job.index}: harq_from must name an '
                              'earlier job')
         earlier = jobs[number(shared)]
+    elif job.llr_from is not None:
+        earlier = job.llr_from
     op = dsc.OPCODES[spec['op']]
     turbo = op in (dsc.TC_DEC, dsc.TC_ENC)
     k = number(spec['k'])
@@ -145,7 +200,18 @@ def build_job(job, rng, memory, inputs, outputs, jobs):
     if harq_en:
         fields.update(harq=0)
     usable = dsc.admission(dsc.pack(**fields), ALL_AVAILABLE) == 0
-    if usable and decoder:
+    job.fields = fields
+    if job.llr_from is not None:
+        check_round_trip(job, job.llr_from)
+        if not usable:
+            raise ValueError(f'job {job.index}: a round-trip decode must '
+                             'be accepted')
+
+    # the testbench overwrites this with the encoder's output as LLRs
+    if job.llr_from is not None:
+        job.bits = job.llr_from.bits
+        data = pattern_bytes(e)
+    elif usable and decoder:
         if earlier is not None:
             bits = earlier.bits
         else:
@@ -158,8 +224,12 @@ def build_job(job, rng, memory, inputs, outputs, jobs):
             cw = conv_codeword(bits, fields['g'][:2 + cc_rate], rv_start, e)
         data = llr_pattern(spec.get('llr', 'awgn'), cw, k,
                            float(spec.get('ebn0_db', 2.0)), rng)
+    elif usable and job.info_crc is not None and job.info_crc[0]:
+        job.bits = info_bits(k, job.info_crc[0], job.info_crc[1], rng)
+        data = pack_bits(job.bits)
     elif usable:
         data = rng.integers(0, 256, source_bytes, dtype=np.uint8).tobytes()
+        job.bits = unpack_bits(data, k)
     else:
         data = rng.integers(0, 256, max(source_bytes, 1),
                             dtype=np.uint8).tobytes()
@@ -217,6 +287,7 @@ def generate(case, name='case', features=None):
     for index, job in enumerate(jobs):
         job.later = jobs[index + 1:]
 
+    link_round_trips(jobs)
     memory = Memory()
     inputs, outputs = Allocator(INPUT_BASE), Allocator(OUTPUT_BASE)
     for job in jobs:
@@ -271,7 +342,11 @@ def generate(case, name='case', features=None):
         elif client == 'load':
             job.result = bus_error(CLIENT_LOAD, job.error[1])
         else:
+            if job.llr_from is not None:
+                convert_llrs(job, memory)
             job.result = run_job(job.words, memory, config)
+            if job.llr_from is not None:
+                check_decoded(job)
             if client == 'output':
                 job.result = bus_error(CLIENT_OUT, job.error[1])
             else:
@@ -303,14 +378,23 @@ def generate(case, name='case', features=None):
     last = len(jobs) if halt_at is None else halt_at
     batch = number(case.get('batch', 0))
     chunk = min(batch, ring) if batch > 0 else ring
+    groups = []
+    for job in jobs:
+        if not groups or len(groups[-1]) == chunk or job.convert:
+            groups.append([])
+        groups[-1].append(job)
     waited = 0
-    for start in range(0, len(jobs), chunk):
-        group = jobs[start:start + chunk]
+    for group in groups:
+        start = group[0].index
         need = min(start + len(group) - ring, last)
+        if group[0].convert:
+            need = max(need, min(group[0].llr_from.index + 1, last))
         if need > waited:
             lines.append(f'wait {need:x}')
             lines += check_records(jobs[waited:need], ring_log2)
             waited = need
+        if group[0].convert:
+            lines.append('bits2llr {:x} {:x} {:x}'.format(*group[0].convert))
         for job in group:
             slot = job.index % ring
             lines += hex_records('mem', desc_base + 32 * slot,
@@ -327,6 +411,36 @@ def generate(case, name='case', features=None):
     if limit > 0:
         lines.append(f'throughput {limit:x}')
     return '\n'.join(lines) + '\n'
+
+
+def convert_llrs(job, memory):
+    encoder = job.llr_from
+    if encoder.result is None or encoder.result.err_code != 0:
+        raise ValueError(f'job {job.index}: encoder job {encoder.index} '
+                         'does not complete without error')
+    source = encoder.output[0]
+    destination = job.source[0]
+    count = job.fields['e']
+    memory.write(destination,
+                 bits_to_llr(memory.read(source, -(-count // 8)), count))
+    job.convert = (source, destination, count)
+
+
+def check_decoded(job):
+    result = job.result
+    problems = []
+    if result.err_code != 0:
+        problems.append(f'error code {result.err_code}')
+    elif result.writes[0][1] != pack_bits(job.bits):
+        problems.append('decoded bytes differ from the information bits')
+    if job.fields.get('crc_len') and not result.crc_ok:
+        problems.append('CRC fails')
+    if job.fields['opcode'] == dsc.CC_DEC and not result.tb_ok:
+        problems.append('no biting survivor')
+    if problems:
+        raise ValueError(f'job {job.index}: round trip from job '
+                         f'{job.llr_from.index} fails: '
+                         + ', '.join(problems))
 
 
 def out_records(job):

@@ -140,6 +140,7 @@ package wfec_tb_pkg;
         "out":        return 1;
         "throughput": return 1;
         "abort":      return 2;
+        "bits2llr":   return 3;
         default:      return -1;
       endcase
     endfunction

@@ -167,6 +167,7 @@ module wfec_tb_runner
       "post": do_post(record);
       "wait": do_wait(record);
       "out": do_out(record);
+      "bits2llr": bits_to_llr(record.num[0], record.num[1], record.num[2]);
       "throughput": throughput_limit = record.num[0];
       "abort": begin
         while (cycle < last_post_cycle + record.num[1]) @(posedge i_clk);
@@ -239,6 +240,16 @@ module wfec_tb_runner
     foreach (record.bytes[i]) got.push_back(wfec_tb_top.u_axi.read_byte(record.num[0] + i));
     board.compare_bytes(record.line, record.num[0], record.bytes, got);
   endtask
+
+  // encoder output to saturated LLR bytes, a 0 bit as +31 and a 1 bit as -31
+  function automatic void bits_to_llr(longint unsigned source, longint unsigned destination,
+                                      longint unsigned count);
+    for (longint unsigned i = 0; i < count; i++) begin
+      byte unsigned packed_bits;
+      packed_bits = wfec_tb_top.u_axi.read_byte(source + i / 8);
+      wfec_tb_top.u_axi.write_byte(destination + i, packed_bits[i%8] ? 8'hE1 : 8'h1F);
+    end
+  endfunction
 
   task automatic report_state();
     string names[6] = '{"STATUS", "DESC_HEAD", "DESC_TAIL", "CPL_TAIL", "IRQ_STATUS", "FATAL_INFO"};
