@@ -121,6 +121,10 @@ Each line is a miss, a weakness or a part not yet done, with its reason.
   not at 256 states, where only the simulation assertions hold it.
   `formal/siso` proves the inductive step per state row, and its base case
   (zero metrics) is argued rather than run.
+  `formal/ctrl` checks one in-order completion per fetched descriptor and an
+  abort bound of 30 cycles by bounded model checking to depth 36 with a ring
+  of two entries. Its unbounded task did not finish, and the abort bound has
+  no concurrent SVA counterpart in Verilator yet.
 - Coverage is measured with one seed and without the unit testbenches. There
   is no toggle or state-transition coverage. The uncovered lines are mostly
   stop paths of the encoder and Viterbi units and bus errors on the HARQ read
