@@ -116,7 +116,7 @@ module wfec_ram_2p #(
       end
     end
 
-    // The macro holds its output between reads, so the row of the last read is kept to match.
+    // the macro holds its output between reads, so the row of the last read is kept to match
     always_ff @(posedge i_clk) begin
       if (i_re) begin
         rrow_r <= rrow;

@@ -110,7 +110,7 @@ module wfec_ram_sp #(
       end
     end
 
-    // The macro holds its output between reads, so the row of the last read is kept to match.
+    // the macro holds its output between reads, so the row of the last read is kept to match
     always_ff @(posedge i_clk) begin
       if (i_en && !i_we) begin
         row_r <= row;
