@@ -639,6 +639,11 @@ values are the bits themselves.
 
 CC_ENC starts in ``{b(K-1), ..., b(K-8)}`` and emits the R outputs of each bit.
 
+Tail-biting, the seeding of the convolutional encoder from the last eight bits,
+the two-run encoding of the recursive constituents with a lookup of the
+circulation state, and filler bits for sizes that are multiples of 7 follow
+sections 3.1 and 3.2 of *Tail bits elimination in E-UTRA channel coding*.
+
 Both write output bits ``o(e)``, bit e of the circular buffer read from
 position ``(rv_start + e) mod Ncb``, for e from 0 to E - 1, packed LSB first
 into ``ceil(E / 8)`` bytes at the output address.
