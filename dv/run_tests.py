@@ -37,7 +37,8 @@ BUILTIN = ['builtin_regs', 'builtin_ring', 'builtin_irq', 'builtin_fatal',
 ERROR_TESTS = ['builtin_err_bus', 'builtin_err_illegal', 'builtin_err_parity',
                'builtin_err_wdog', 'builtin_err_wdog_pause', 'builtin_err_abort',
                'builtin_err_abort_full', 'builtin_err_abort_miss',
-               'builtin_err_small_ring', 'builtin_err_hang', 'builtin_err_fatal']
+               'builtin_err_small_ring', 'builtin_err_hang', 'builtin_err_fatal',
+               'builtin_err_held_parity']
 ERROR_CATALOG = 'err_jobs'
 
 # scenario tests run again with a reset in mid-traffic, then from the start

@@ -52,7 +52,7 @@ module wfec_tb_err
   int posted_job[int];
   string figures[$];
 
-  localparam int unsigned TESTS = 11;
+  localparam int unsigned TESTS = 12;
   localparam string TEST_NAMES[TESTS] = '{
       "builtin_err_bus",
       "builtin_err_illegal",
@@ -64,7 +64,8 @@ module wfec_tb_err
       "builtin_err_abort_miss",
       "builtin_err_small_ring",
       "builtin_err_hang",
-      "builtin_err_fatal"
+      "builtin_err_fatal",
+      "builtin_err_held_parity"
   };
 
   int selected = -1;
@@ -90,6 +91,12 @@ module wfec_tb_err
   initial begin
     wait (selected == 0);
     test_bus();
+    finished = 1'b1;
+  end
+
+  initial begin
+    wait (selected == 11);
+    test_held_parity();
     finished = 1'b1;
   end
 
@@ -742,6 +749,37 @@ module wfec_tb_err
           "%s: %0d parity errors over %0d arming times", what, hits[group], (span + 11) / 12));
       check(hits[group] > 0, $sformatf("%s: no arming time gave a parity error", what));
     end
+  endtask
+
+  // a soft error in the held hard decisions after the final CRC pass, which ERR_INJECT
+  // cannot reach, is planted through the RAM model and must end the write-back
+  task automatic flip_held(int unsigned words);
+    int unsigned held;
+    held = int'(wfec_tb_top.u_dut.u_iter.held_r);
+    for (int unsigned word = 0; word < words; word++) begin
+      for (int unsigned unit = 0; unit < WORD_ENTRIES; unit++) begin
+        unique case (held)
+          0: wfec_tb_top.u_dut.u_iter.g_hd[0].u_hd_ram.g_flops.mem[word][unit][LANES] ^= 1'b1;
+          1: wfec_tb_top.u_dut.u_iter.g_hd[1].u_hd_ram.g_flops.mem[word][unit][LANES] ^= 1'b1;
+          default: wfec_tb_top.u_dut.u_iter.g_hd[2].u_hd_ram.g_flops.mem[word][unit][LANES] ^= 1'b1;
+        endcase
+      end
+    end
+  endtask
+
+  task automatic test_held_parity();
+    logic [PTR_W-1:0] ptr;
+    string what;
+    what = "held hard decisions";
+    setup(3, 32'h0);
+    post(PARITY, ptr);
+    @(posedge i_clk iff wfec_tb_top.u_dut.u_iter.o_done);
+    flip_held(7);
+    wait_record(ptr, what);
+    expect_error(ptr, ERR_PARITY, GRP_HARD, what);
+    consume(ptr);
+    recover(PARITY, what);
+    recover(SMALL, what);
   endtask
 
   task automatic test_wdog();
