@@ -56,13 +56,20 @@ test:
 formal:
 	@files="$(wildcard formal/*/*.sby)"; \
 	[ -n "$$files" ] || { echo "formal: no formal/*/*.sby"; exit 1; }; \
-	mkdir -p $(BUILD)/formal; failed=""; \
+	mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/*.status; \
 	for sby in $$files; do \
 	  name=$$(basename $$sby .sby); \
-	  if (cd $$(dirname $$sby) && sby -f -j $(JOBS) --prefix $(abspath $(BUILD))/formal/$$name $$(basename $$sby)) \
-	     > $(BUILD)/formal/$$name.log 2>&1 \
-	     && grep -q 'DONE (PASS' $(BUILD)/formal/$$name.log \
-	     && ! grep 'DONE (' $(BUILD)/formal/$$name.log | grep -qv 'DONE (PASS'; then \
+	  ( if (cd $$(dirname $$sby) && sby -f -j $(JOBS) --prefix $(abspath $(BUILD))/formal/$$name $$(basename $$sby)) \
+	       > $(BUILD)/formal/$$name.log 2>&1 \
+	       && grep -q 'DONE (PASS' $(BUILD)/formal/$$name.log \
+	       && ! grep 'DONE (' $(BUILD)/formal/$$name.log | grep -qv 'DONE (PASS'; then \
+	      echo PASS > $(BUILD)/formal/$$name.status; \
+	    fi ) & \
+	done; \
+	wait; failed=""; \
+	for sby in $$files; do \
+	  name=$$(basename $$sby .sby); \
+	  if [ "$$(cat $(BUILD)/formal/$$name.status 2>/dev/null)" = PASS ]; then \
 	    echo "$$name: PASS"; \
 	  else \
 	    echo "$$name: not PASS, see $(BUILD)/formal/$$name.log"; failed="$$failed $$name"; \
