@@ -52,7 +52,7 @@ module wfec_tb_err
   int posted_job[int];
   string figures[$];
 
-  localparam int unsigned TESTS = 12;
+  localparam int unsigned TESTS = 13;
   localparam string TEST_NAMES[TESTS] = '{
       "builtin_err_bus",
       "builtin_err_illegal",
@@ -65,7 +65,8 @@ module wfec_tb_err
       "builtin_err_small_ring",
       "builtin_err_hang",
       "builtin_err_fatal",
-      "builtin_err_held_parity"
+      "builtin_err_held_parity",
+      "builtin_err_inject_reads"
   };
 
   int selected = -1;
@@ -91,6 +92,12 @@ module wfec_tb_err
   initial begin
     wait (selected == 0);
     test_bus();
+    finished = 1'b1;
+  end
+
+  initial begin
+    wait (selected == 12);
+    test_inject_reads();
     finished = 1'b1;
   end
 
@@ -779,6 +786,26 @@ module wfec_tb_err
     expect_error(ptr, ERR_PARITY, GRP_HARD, what);
     consume(ptr);
     recover(PARITY, what);
+    recover(SMALL, what);
+  endtask
+
+  // reads while ERR_INJECT is armed must leave it armed for the next write
+  task automatic test_inject_reads();
+    logic [PTR_W-1:0] ptr;
+    string what;
+    what = "injection armed during reads";
+    setup(3, 32'h0);
+    post(LONG_EXEC, ptr);
+    @(posedge i_clk iff wfec_tb_top.u_dut.u_iter.o_hi_start);
+    reg_write(REG_ERR_INJECT, 32'(GRP_LLR_SYS));
+    wait_record(ptr, what);
+    check_clean(ptr, {what, ", reading job"});
+    consume(ptr);
+    reg_expect(REG_ERR_INJECT, 32'(GRP_LLR_SYS), {what, ", still armed"});
+    post(PARITY, ptr);
+    wait_record(ptr, what);
+    expect_error(ptr, ERR_PARITY, GRP_LLR_SYS, {what, ", next writing job"});
+    consume(ptr);
     recover(SMALL, what);
   endtask
 
