@@ -52,7 +52,7 @@ module wfec_tb_err
   int posted_job[int];
   string figures[$];
 
-  localparam int unsigned TESTS = 13;
+  localparam int unsigned TESTS = 14;
   localparam string TEST_NAMES[TESTS] = '{
       "builtin_err_bus",
       "builtin_err_illegal",
@@ -66,7 +66,8 @@ module wfec_tb_err
       "builtin_err_hang",
       "builtin_err_fatal",
       "builtin_err_held_parity",
-      "builtin_err_inject_reads"
+      "builtin_err_inject_reads",
+      "builtin_err_slow_fetch"
   };
 
   int selected = -1;
@@ -92,6 +93,12 @@ module wfec_tb_err
   initial begin
     wait (selected == 0);
     test_bus();
+    finished = 1'b1;
+  end
+
+  initial begin
+    wait (selected == 13);
+    test_slow_fetch();
     finished = 1'b1;
   end
 
@@ -806,6 +813,31 @@ module wfec_tb_err
     wait_record(ptr, what);
     expect_error(ptr, ERR_PARITY, GRP_LLR_SYS, {what, ", next writing job"});
     consume(ptr);
+    recover(SMALL, what);
+  endtask
+
+  // the drain limit of an aborted, still unfilled descriptor counts from the abort, so a
+  // fetch slower than WDOG_LIMIT that answers within WDOG_LIMIT of the abort must not halt
+  task automatic test_slow_fetch();
+    logic [PTR_W-1:0] ptr;
+    logic [31:0] value;
+    longint unsigned at;
+    string what;
+    what = "abort of a slow descriptor fetch";
+    setup(3, 32'd200);
+    wfec_tb_top.u_axi.configure(300, 4, 0, 0, 0, 0, 0, 1);
+    post(SMALL, ptr);
+    repeat (150) @(posedge i_clk);
+    abort(ptr, at);
+    wait_record(ptr, what);
+    expect_error(ptr, ERR_ABORT, STEP_WAITING, what);
+    reg_read(REG_STATUS, value);
+    check(value[ST_HALTED] == 1'b0, {what, ": engine halted"});
+    reg_read(REG_IRQ_STATUS, value);
+    check(value[IRQ_FATAL] == 1'b0, {what, ": fatal event raised"});
+    consume(ptr);
+    wfec_tb_top.u_axi.configure(20, 4, 0, 0, 0, 0, 0, 1);
+    reg_write(REG_WDOG_LIMIT, 32'h0);
     recover(SMALL, what);
   endtask
 
