@@ -321,8 +321,22 @@ def run(args):
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
-    # a kill only counts against a test that passes on the sources
-    tests = sorted({row['test'] for row in rows})
+    # a kill only counts against a test that passes on the sources; the suite's
+    # named tests share one baseline run, so the testbench is built once for them
+    suite = 'python3 dv/run_tests.py -j 2'
+    named = set()
+    whole = False
+    others = set()
+    for row in rows:
+        if row['test'].startswith(suite):
+            names = row['test'][len(suite):].split()
+            whole = whole or not names
+            named.update(names)
+        else:
+            others.add(row['test'])
+    tests = sorted(others)
+    if whole or named:
+        tests.append(suite + ('' if whole else ' ' + ' '.join(sorted(named))))
 
     def baseline(index):
         tree = build / f'baseline{index}'
