@@ -114,7 +114,6 @@ module wfec_ctrl
   logic [AXI_AW-1:0] fatal_addr_r, fatal_addr_nxt;
   logic halting_r, halting_nxt;
   logic halted_r, halted_nxt;
-  fatal_cause_e halt_cause_r, halt_cause_nxt;
   logic irq_r;
 
   // ring arithmetic
@@ -401,7 +400,6 @@ module wfec_ctrl
     cpl_tail_nxt = cpl_ok ? (cpl_tail_r + PTR_W'(1)) & ptr_mask : cpl_tail_r;
     halting_nxt = halting_r;
     halted_nxt = halted_r;
-    halt_cause_nxt = halt_cause_r;
     fatal_cause_nxt = fatal_cause_r;
     fatal_ptr_nxt = fatal_ptr_r;
     fatal_addr_nxt = fatal_addr_r;
@@ -419,7 +417,6 @@ module wfec_ctrl
     // a hung slave may never let the halt drain, so the halt is reported when it starts
     if (halt_start) begin
       halting_nxt = 1'b1;
-      halt_cause_nxt = cpl_fail ? FATAL_CPL_WRITE : FATAL_BUS_HANG;
       if (cpl_fail) fatal_addr_nxt = cw_addr_r;
       irq_fatal_nxt = 1'b1;
       fatal_cause_nxt = cpl_fail ? FATAL_CPL_WRITE : FATAL_BUS_HANG;
@@ -463,7 +460,6 @@ module wfec_ctrl
       fatal_addr_r <= '0;
       halting_r <= 1'b0;
       halted_r <= 1'b0;
-      halt_cause_r <= FATAL_NONE;
       irq_r <= 1'b0;
       cw_state_r <= CW_IDLE;
       cw_addr_r <= '0;
@@ -493,7 +489,6 @@ module wfec_ctrl
       fatal_addr_r <= fatal_addr_nxt;
       halting_r <= halting_nxt;
       halted_r <= halted_nxt;
-      halt_cause_r <= halt_cause_nxt;
       irq_r <= |({irq_miss_r, irq_fatal_r, cpl_tail_r != cpl_head_r} & irq_enable_r);
       cw_state_r <= cw_state_nxt;
       cw_addr_r <= cw_addr_nxt;

@@ -36,8 +36,6 @@ module wfec_llr_buf
           ram_req[h][r] = i_port_req[r];
         end else if (i_exec_half == 1'(h)) begin
           ram_req[h][r] = i_exec_req[r];
-        end else if (i_port_half == 1'(h)) begin
-          ram_req[h][r] = i_port_req[r];
         end else begin
           ram_req[h][r] = '0;
         end

@@ -142,11 +142,10 @@ Each line is a miss, a weakness or a part not yet done, with its reason.
 - The cycle count in the completion record is informative and is not compared
   with any reference.
 - The mutant run leaves survivors in two units, so their rows are not yet in
-  CI's mutant run. In `wfec_llr_buf`, m26 (the idle-port default branch set to
-  zero) and m28 (the read-half delay taken one cycle short) cannot change any
-  result, because an idle port makes no RAM access and the execute half never
-  changes while a read is in flight. Only two mutants may be waived, and m04
-  and m10 already are, so these two need an equivalence proof. In `wfec_vit`,
+  CI's mutant run. In `wfec_llr_buf`, m28 (the read-half delay taken one cycle
+  short) cannot change any result, because the execute half never changes
+  while a read is in flight. Only two mutants may be waived, and m04 and m10
+  already are, so it needs an equivalence proof. In `wfec_vit`,
   m31 (response code held at zero) and m34 (beat index one bit wider) survive
   the Viterbi unit testbench and need a test or a proof. The other seven
   units' mutants run in CI, each against the tests that killed it in a full
