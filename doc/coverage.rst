@@ -152,10 +152,6 @@ unreachable code whose points ran no longer holds and must be removed.
      - case arms that end in ``return``
      - Verilator 5.052 shows zero for such an arm, although ``exec_units``
        and ``wb_units`` run on every job.
-   * - ``wfec_ctrl_admit.sv``
-     - rejection by check 15
-     - The check fails only for a job type that the build leaves out, and the
-       simulated build has every job type.
    * - ``wfec_ctrl_admit.sv``, ``wfec_iter.sv``, ``wfec_iter_pack.sv``,
        ``wfec_ratedm.sv``, ``wfec_ratedm_out.sv``, ``wfec_vit.sv``
      - ``default`` arm of the state machine
@@ -168,8 +164,7 @@ Not measured
 * Toggle, expression and state-transition coverage.
 * Code that the simulated build leaves out: the SRAM macro path of the RAM
   wrappers (``WFEC_SRAM_MACROS``, checked by ``make ram-map``), the
-  ```ifdef FORMAL`` block of ``wfec_enc.sv``, and builds with
-  ``HAS_CC_DEC``, ``HAS_ENC`` or ``HAS_HARQ`` cleared.
+  ```ifdef FORMAL`` block of ``wfec_enc.sv``.
 * The unit testbenches in ``dv/unit``. Their units are measured through the
   top-level testbench only.
 * Coverage per instance, for example of one RAM or one lane.

@@ -334,7 +334,6 @@ no.  rejected when
 12   Q0, Q1, Q2 or Q3 is not below Kn
 13   the four values ``(P0 * i + Qi) mod 4`` for i = 0 to 3 are not distinct
 14   g0 or g1 is zero, g2 is zero at rate 1/3, or g2 is nonzero at rate 1/2
-15   the opcode or harq_en is not available in this configuration
 ===  ==========================================================================
 
 Checks 10 to 13 apply to turbo jobs and check 14 to convolutional jobs. Check 7

@@ -48,8 +48,6 @@ VARIANTS = {
     'reset_during_load': ('tc_k4096', ['+reset_at=300']),
 }
 
-PACKAGE = ROOT / 'rtl' / 'wfec_pkg.sv'
-FEATURES = {'cc_dec': 'HAS_CC_DEC', 'enc': 'HAS_ENC', 'harq': 'HAS_HARQ'}
 
 DEFAULT_TIMEOUT = 900
 RESULT = re.compile(r'^RESULT (PASS|FAIL) ')
@@ -164,39 +162,12 @@ def scenario(case, out_name=None):
     # tests that share a case run in parallel, so each writes its own copy
     out = BUILD / f'{out_name or case}.scn'
     done = subprocess.run([sys.executable, str(GENERATOR), str(path), '-o',
-                           str(out), '--features', build_features()],
+                           str(out)],
                           cwd=ROOT, capture_output=True, text=True)
     if done.returncode != 0 or not out.exists():
         lines = (done.stderr or done.stdout).strip().splitlines()
         return None, 'GENFAIL', lines[-1] if lines else 'generator failed'
     return out, None, None
-
-
-def build_features():
-    # the job types the package enables, so expected admissions match the build
-    text = PACKAGE.read_text()
-    items = []
-    for key, parameter in FEATURES.items():
-        match = re.search(rf'{parameter}\s*=\s*1\'b([01])', text)
-        if match is None:
-            raise SystemExit(f'{parameter} not found in {PACKAGE}')
-        items.append(f'{key}={match.group(1)}')
-    return ','.join(items)
-
-
-def missing_features(case):
-    # a case written for a larger configuration fails here, and the note says why
-    try:
-        wanted = json.loads((CASES / f'{case}.json').read_text()).get('config', {})
-        text = PACKAGE.read_text()
-    except (OSError, ValueError):
-        return ''
-    missing = []
-    for key, parameter in FEATURES.items():
-        match = re.search(rf'{parameter}\s*=\s*1\'b([01])', text)
-        if wanted.get(key) and match and match.group(1) == '0':
-            missing.append(f'{parameter} = 0')
-    return ', '.join(missing)
 
 
 def run_test(name, binaries, seed, timeout):
@@ -222,9 +193,6 @@ def run_test(name, binaries, seed, timeout):
         return status, detail, time.monotonic() - started
     status, detail, _ = simulate(
         tb, common + ['+test=scenario', f'+scn={scn}'] + extra, log, timeout)
-    missing = missing_features(case)
-    if status != 'PASS' and missing:
-        detail = f'case needs a feature this build leaves out ({missing}). ' + detail
     return status, detail, time.monotonic() - started
 
 

@@ -84,14 +84,6 @@ module wfec_ctrl
   localparam int unsigned ABORT_W = 8;
   localparam logic [3:0] STRB_ALL = 4'b1111;
 
-  typedef enum logic [2:0] {
-    CW_IDLE,
-    CW_REQ,
-    CW_LOW,
-    CW_HIGH,
-    CW_RESP
-  } cpl_state_e;
-
   // apb ready after reset
   logic pready_arm_r, pready_r;
 

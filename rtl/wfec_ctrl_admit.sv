@@ -49,18 +49,8 @@ module wfec_ctrl_admit
     output logic       o_busy
 );
 
-  typedef enum logic [2:0] {
-    ADM_IDLE,
-    ADM_NATIVE,
-    ADM_SIZE,
-    ADM_CHECK,
-    ADM_INTERLEAVER,
-    ADM_READY
-  } adm_state_e;
-
-  localparam int unsigned CHECKS = 15;
+  localparam int unsigned CHECKS = 14;
   localparam int unsigned CHECK_LAST_STATIC = 9;
-  localparam int unsigned CHECK_CONFIG = 15;
   localparam int unsigned Q_LO_LSB = 0;
   localparam int unsigned Q_HI_LSB = 16;
   localparam int unsigned G_W = 9;
@@ -205,9 +195,6 @@ module wfec_ctrl_admit
     head_fails[9] = head_job.opcode == OP_TC_DEC && head_job.harq_first && !head_job.harq_en;
     head_fails[14] = conv_job && (head_job.g0 == '0 || head_job.g1 == '0 ||
                                   (head_job.cc_rate ? head_job.g2 == '0 : head_job.g2 != '0));
-    head_fails[15] = (head_job.opcode == OP_CC_DEC && !HAS_CC_DEC) ||
-        ((head_job.opcode == OP_TC_ENC || head_job.opcode == OP_CC_ENC) && !HAS_ENC) ||
-        (head_job.opcode == OP_TC_DEC && head_job.harq_en && !HAS_HARQ);
   end
 
   assign turbo  = is_turbo(job_r.opcode);
@@ -310,9 +297,6 @@ module wfec_ctrl_admit
           if (!i_chk_ok) begin
             reject = 1'b1;
             reject_detail = 8'(i_chk_detail);
-          end else if (fails_r[CHECK_CONFIG]) begin
-            reject = 1'b1;
-            reject_detail = 8'(CHECK_CONFIG);
           end else begin
             state_nxt = ADM_READY;
           end

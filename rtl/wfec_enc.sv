@@ -33,19 +33,6 @@ module wfec_enc
   localparam int unsigned CC_REG_W = 8;
   localparam int unsigned CC_WIN_W = 2 * WORD_ENTRIES;
 
-  typedef enum logic [3:0] {
-    ST_IDLE,
-    ST_MOD7,
-    ST_COPY,
-    ST_RUN1,
-    ST_CIRC,
-    ST_RUN2,
-    ST_SEED,
-    ST_CC_RUN,
-    ST_FINISH,
-    ST_DONE
-  } state_e;
-
   // what a read in flight is for
   typedef struct packed {
     logic valid;
@@ -58,7 +45,7 @@ module wfec_enc
     logic [ADDR_W-1:0] copy_step;
   } flight_t;
 
-  state_e state_r, state_nxt;
+  enc_state_e state_r, state_nxt;
 
   // job constants
   logic turbo_r;
@@ -192,7 +179,7 @@ module wfec_enc
         fold_r <= 6'(i_job.kn[2:0]) + 6'(i_job.kn[5:3]) + 6'(i_job.kn[8:6]) +
             6'(i_job.kn[11:9]) + 6'(i_job.kn[12]);
       end
-      if (state_r == ST_MOD7) begin
+      if (state_r == ENC_MOD7) begin
         kn_mod7_r <= mod7_small(4'(fold_r[2:0]) + 4'(fold_r[5:3]));
       end
     end
@@ -208,9 +195,9 @@ module wfec_enc
   always_comb begin
     issue = 1'b0;
     unique case (state_r)
-      ST_RUN1: issue = !walk_end_r;
-      ST_RUN2, ST_CC_RUN: issue = !walk_end_r && !walk_odd_r;
-      ST_SEED: issue = !walk_end_r;
+      ENC_RUN1: issue = !walk_end_r;
+      ENC_RUN2, ENC_CC_RUN: issue = !walk_end_r && !walk_odd_r;
+      ENC_SEED: issue = !walk_end_r;
       default: issue = 1'b0;
     endcase
     if (stop_now) issue = 1'b0;
@@ -222,7 +209,7 @@ module wfec_enc
     walk_end_nxt  = walk_end_r;
     walk_odd_nxt  = issue;
     if (issue) begin
-      if (state_r == ST_SEED) begin
+      if (state_r == ENC_SEED) begin
         walk_word_nxt = walk_word_r + WADDR_W'(1);
         walk_end_nxt  = (walk_word_r == last_word_r);
       end else if (walk_last) begin
@@ -246,7 +233,7 @@ module wfec_enc
   end
 
   // interleaved copy of the block into p2
-  assign gen_take = (state_r == ST_COPY) && copy_active_r && i_gen_valid && !stop_now;
+  assign gen_take = (state_r == ENC_COPY) && copy_active_r && i_gen_valid && !stop_now;
 
   always_comb begin
     copy_active_nxt = copy_active_r;
@@ -276,7 +263,7 @@ module wfec_enc
       o_buf_req[RAM_SYS].addr = WADDR_W'(i_gen_tag.addr >> LO_W);
     end else if (issue) begin
       issue_info.valid = 1'b1;
-      issue_info.last  = (state_r == ST_SEED) ? (walk_word_r == last_word_r) : walk_last;
+      issue_info.last  = (state_r == ENC_SEED) ? (walk_word_r == last_word_r) : walk_last;
       issue_info.lane  = walk_lane_r;
       issue_info.word  = walk_word_r;
       issue_info.count = (walk_word_r == last_word_r) ? tail_r : CNT_W'(WORD_ENTRIES);
@@ -289,7 +276,7 @@ module wfec_enc
     // writes land on odd walk cycles, so they never meet a read of the same ram
     if (stage_r.valid && !stop_now) begin
       unique case (state_r)
-        ST_COPY: begin
+        ENC_COPY: begin
           if (stage_r.copy_step[LO_W-1:0] == '1 || stage_r.last) begin
             o_buf_req[RAM_P2].en   = 1'b1;
             o_buf_req[RAM_P2].we   = 1'b1;
@@ -302,7 +289,7 @@ module wfec_enc
             end
           end
         end
-        ST_RUN2: begin
+        ENC_RUN2: begin
           for (int r = RAM_P1; r <= RAM_P2; r++) begin
             o_buf_req[r].en   = 1'b1;
             o_buf_req[r].we   = 1'b1;
@@ -314,7 +301,7 @@ module wfec_enc
             end
           end
         end
-        ST_CC_RUN: begin
+        ENC_CC_RUN: begin
           for (int r = 0; r < LLR_RAMS; r++) begin
             o_buf_req[r].en   = (r != RAM_P2) || rate3_r;
             o_buf_req[r].we   = o_buf_req[r].en;
@@ -338,7 +325,7 @@ module wfec_enc
     sys_err   = 1'b0;
     p2_err    = 1'b0;
     if (flight_r[RAM_RD_LAT-1].valid) begin
-      if (state_r == ST_COPY) begin
+      if (state_r == ENC_COPY) begin
         for (int s = 0; s < LANES; s++) begin
           copy_bits[s] = i_buf_rsp[RAM_SYS].rdata[32'(flight_r[RAM_RD_LAT-1].copy_bank[s]) *
               WORD_ENTRIES + 32'(flight_r[RAM_RD_LAT-1].copy_entry)][0];
@@ -392,7 +379,7 @@ module wfec_enc
   // interleaved bits gathered per word
   always_comb begin
     gather_nxt = gather_r;
-    if (state_r == ST_COPY && stage_r.valid) begin
+    if (state_r == ENC_COPY && stage_r.valid) begin
       for (int s = 0; s < LANES; s++) begin
         gather_nxt[s][stage_r.copy_step[LO_W-1:0]] = copy_bits_r[s];
       end
@@ -438,16 +425,16 @@ module wfec_enc
     cc_win_nxt   = cc_win_r;
     if (stage_r.valid) begin
       unique case (state_r)
-        ST_RUN1, ST_RUN2: begin
+        ENC_RUN1, ENC_RUN2: begin
           state1_nxt = adv1;
           state2_nxt = adv2;
         end
-        ST_SEED:   cc_win_nxt = {sys_bits_r, cc_win_r[CC_WIN_W-1-:WORD_ENTRIES]};
-        ST_CC_RUN: cc_reg_nxt = cc_adv;
+        ENC_SEED:   cc_win_nxt = {sys_bits_r, cc_win_r[CC_WIN_W-1-:WORD_ENTRIES]};
+        ENC_CC_RUN: cc_reg_nxt = cc_adv;
         default:   ;
       endcase
     end
-    if (state_r == ST_CIRC) begin
+    if (state_r == ENC_CIRC) begin
       state1_nxt = circ1;
       state2_nxt = circ2;
       start1_nxt = circ1;
@@ -455,7 +442,7 @@ module wfec_enc
     end
 
     // the register starts as {b(K-1) .. b(K-8)}, the top of the two last words
-    if (state_r == ST_SEED && !pipe_busy && walk_end_r) begin
+    if (state_r == ENC_SEED && !pipe_busy && walk_end_r) begin
       cc_reg_nxt   = cc_win_r[tail_r+:CC_REG_W];
       cc_start_nxt = cc_win_r[tail_r+:CC_REG_W];
     end
@@ -501,7 +488,7 @@ module wfec_enc
 
   // parity errors on consumed entries, systematic first
   assign parity_hit = stage_r.valid && (sys_err_r || p2_err_r);
-  assign stop_now   = (state_r != ST_IDLE) && (state_r != ST_DONE) && (i_flush || parity_hit);
+  assign stop_now   = (state_r != ENC_IDLE) && (state_r != ENC_DONE) && (i_flush || parity_hit);
 
   // step sequence
   always_comb begin
@@ -510,29 +497,29 @@ module wfec_enc
     err_detail_nxt = err_detail_r;
     done_nxt       = 1'b0;
     unique case (state_r)
-      ST_IDLE: begin
+      ENC_IDLE: begin
         if (i_start) begin
-          state_nxt      = (i_job.opcode == OP_TC_ENC) ? ST_MOD7 : ST_SEED;
+          state_nxt      = (i_job.opcode == OP_TC_ENC) ? ENC_MOD7 : ENC_SEED;
           err_nxt        = ERR_NONE;
           err_detail_nxt = '0;
         end
       end
-      ST_MOD7:   state_nxt = ST_COPY;
-      ST_COPY:   if (!copy_active_r && !o_gen_start && !pipe_busy) state_nxt = ST_RUN1;
-      ST_RUN1:   if (walk_end_r && !pipe_busy) state_nxt = ST_CIRC;
-      ST_CIRC:   state_nxt = ST_RUN2;
-      ST_RUN2:   if (walk_end_r && !pipe_busy) state_nxt = ST_FINISH;
-      ST_SEED:   if (walk_end_r && !pipe_busy) state_nxt = ST_CC_RUN;
-      ST_CC_RUN: if (walk_end_r && !pipe_busy) state_nxt = ST_FINISH;
-      ST_FINISH: state_nxt = ST_DONE;
-      ST_DONE: begin
-        state_nxt = ST_IDLE;
+      ENC_MOD7:   state_nxt = ENC_COPY;
+      ENC_COPY:   if (!copy_active_r && !o_gen_start && !pipe_busy) state_nxt = ENC_RUN1;
+      ENC_RUN1:   if (walk_end_r && !pipe_busy) state_nxt = ENC_CIRC;
+      ENC_CIRC:   state_nxt = ENC_RUN2;
+      ENC_RUN2:   if (walk_end_r && !pipe_busy) state_nxt = ENC_FINISH;
+      ENC_SEED:   if (walk_end_r && !pipe_busy) state_nxt = ENC_CC_RUN;
+      ENC_CC_RUN: if (walk_end_r && !pipe_busy) state_nxt = ENC_FINISH;
+      ENC_FINISH: state_nxt = ENC_DONE;
+      ENC_DONE: begin
+        state_nxt = ENC_IDLE;
         done_nxt  = 1'b1;
       end
-      default:   state_nxt = ST_IDLE;
+      default:   state_nxt = ENC_IDLE;
     endcase
     if (stop_now) begin
-      state_nxt = ST_DONE;
+      state_nxt = ENC_DONE;
       if (!i_flush && err_r == ERR_NONE) begin
         err_nxt        = ERR_PARITY;
         err_detail_nxt = 8'(sys_err_r ? GRP_LLR_SYS : GRP_LLR_P2);
@@ -542,7 +529,7 @@ module wfec_enc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r         <= ST_IDLE;
+      state_r         <= ENC_IDLE;
       err_r           <= ERR_NONE;
       err_detail_r    <= '0;
       done_r          <= 1'b0;
@@ -552,18 +539,18 @@ module wfec_enc
       err_r           <= err_nxt;
       err_detail_r    <= err_detail_nxt;
       done_r          <= done_nxt;
-      closure_check_r <= (state_r == ST_FINISH);
+      closure_check_r <= (state_r == ENC_FINISH);
     end
   end
 
   // interleaver stream
-  assign o_gen_start       = (state_r == ST_MOD7) && !stop_now;
+  assign o_gen_start       = (state_r == ENC_MOD7) && !stop_now;
   assign o_gen_interleaved = o_gen_start;
   assign o_gen_m           = o_gen_start ? m_r : '0;
   assign o_gen_kn          = o_gen_start ? kn_r : '0;
   assign o_gen_p0          = o_gen_start ? p0_r : '0;
   assign o_gen_q           = o_gen_start ? q_r : '0;
-  assign o_gen_ready       = (state_r == ST_COPY) && copy_active_r && !stop_now;
+  assign o_gen_ready       = (state_r == ENC_COPY) && copy_active_r && !stop_now;
 
   assign o_done            = done_r;
   always_comb begin
@@ -590,8 +577,7 @@ module wfec_enc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) closure_check_r |-> !closure_fail);
 
   wfec_enc_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
-
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ENC_IDLE);
 
   wfec_enc_copy_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -611,8 +597,7 @@ module wfec_enc
 
   wfec_enc_kn_native :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == ST_CIRC) |-> kn_mod7_r != '0);
+      (state_r == ENC_CIRC) |-> kn_mod7_r != '0);
 `endif
-
 
 endmodule

@@ -69,19 +69,9 @@ module wfec_iter
   localparam int unsigned BUF_W = 2;
   localparam int unsigned LO_W = $clog2(WORD_ENTRIES);
 
-  typedef enum logic [2:0] {
-    EX_IDLE,
-    EX_HI_START,
-    EX_RUN,
-    EX_HI_END,
-    EX_CRC_WAIT,
-    EX_DRAIN,
-    EX_DONE
-  } ex_state_e;
-
   typedef logic [WORD_ENTRIES-1:0][LANES-1:0] hd_word_t;
 
-  ex_state_e state_r, state_nxt;
+  iter_state_e state_r, state_nxt;
   logic [HI_W-1:0] hi_r, hi_nxt;
   logic [HI_W-1:0] hi_last_r;
   logic hi_active_r;
@@ -126,7 +116,7 @@ module wfec_iter
 
   assign decoder   = !hi_r[0];
   assign write_buf = hi_r[0] ? buf_odd_r : buf_even_r;
-  assign step_fire = (state_r == EX_RUN) && gen_active_r && i_gen_valid;
+  assign step_fire = (state_r == IT_RUN) && gen_active_r && i_gen_valid;
 
   // parity errors, the lowest group wins within one cycle
   logic [RAM_RD_LAT:0] read_valid_r;
@@ -138,7 +128,7 @@ module wfec_iter
   logic err_hard_r;
   logic busy;
 
-  assign busy = !(state_r inside {EX_IDLE, EX_DONE});
+  assign busy = !(state_r inside {IT_IDLE, IT_DONE});
 
   always_comb begin
     err_group_now = '0;
@@ -151,7 +141,7 @@ module wfec_iter
   end
 
   assign parity_err_any = (err_group_now != '0);
-  assign abort = busy && state_r != EX_DRAIN && (parity_err_any || i_flush);
+  assign abort = busy && state_r != IT_DRAIN && (parity_err_any || i_flush);
 
   // sequencer
   always_comb begin
@@ -163,76 +153,76 @@ module wfec_iter
     o_hi_start    = 1'b0;
 
     case (state_r)
-      EX_IDLE: begin
+      IT_IDLE: begin
         hi_nxt        = HI_W'(1);
         err_group_nxt = '0;
-        if (i_start) state_nxt = EX_HI_START;
+        if (i_start) state_nxt = IT_HI_START;
       end
 
-      EX_HI_START: begin
+      IT_HI_START: begin
         o_hi_start = 1'b1;
-        state_nxt  = EX_RUN;
+        state_nxt  = IT_RUN;
       end
 
-      EX_RUN: begin
-        if (i_hi_done) state_nxt = EX_HI_END;
+      IT_RUN: begin
+        if (i_hi_done) state_nxt = IT_HI_END;
       end
 
       // pass h-1 must end before pass h starts, it also frees the buffer h+1 writes
-      EX_HI_END: begin
+      IT_HI_END: begin
         if (!crc_busy) begin
           crc_start = 1'b1;
           if (hi_r == hi_last_r || (stop_r && hi_r >= HI_W'(2) && crc_last_r)) begin
-            state_nxt = EX_CRC_WAIT;
+            state_nxt = IT_CRC_WAIT;
           end else begin
             hi_nxt    = hi_r + HI_W'(1);
-            state_nxt = EX_HI_START;
+            state_nxt = IT_HI_START;
           end
         end
       end
 
-      EX_CRC_WAIT: begin
+      IT_CRC_WAIT: begin
         if (crc_done) begin
           if (stop_r && crc_last_r && crc_ok) begin
             result_nxt             = '0;
             result_nxt.iters_used  = hi_r;
             result_nxt.crc_checked = 1'b1;
             result_nxt.crc_ok      = 1'b1;
-            state_nxt              = EX_DONE;
+            state_nxt              = IT_DONE;
           end else if (hi_r == hi_last_r) begin
             result_nxt             = '0;
             result_nxt.iters_used  = hi_r;
             result_nxt.crc_checked = crc_on_r;
             result_nxt.crc_ok      = crc_on_r && crc_ok;
-            state_nxt              = EX_DONE;
+            state_nxt              = IT_DONE;
           end else begin
             hi_nxt    = hi_r + HI_W'(1);
-            state_nxt = EX_HI_START;
+            state_nxt = IT_HI_START;
           end
         end
       end
 
-      EX_DRAIN: begin
+      IT_DRAIN: begin
         result_nxt            = '0;
         result_nxt.err        = (err_group_r != '0) ? ERR_PARITY : ERR_NONE;
         result_nxt.err_detail = 8'(err_group_r);
-        if (!gen_active_r && read_valid_r == '0) state_nxt = EX_DONE;
+        if (!gen_active_r && read_valid_r == '0) state_nxt = IT_DONE;
       end
 
-      EX_DONE: state_nxt = EX_IDLE;
+      IT_DONE: state_nxt = IT_IDLE;
 
-      default: state_nxt = EX_IDLE;
+      default: state_nxt = IT_IDLE;
     endcase
 
     if (abort) begin
       err_group_nxt = err_group_now;
-      state_nxt     = EX_DRAIN;
+      state_nxt     = IT_DRAIN;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= EX_IDLE;
+      state_r      <= IT_IDLE;
       hi_r         <= '0;
       result_r     <= '0;
       err_group_r  <= '0;
@@ -250,7 +240,7 @@ module wfec_iter
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start && state_r == EX_IDLE) begin
+    if (i_start && state_r == IT_IDLE) begin
       m_r       <= i_job.m;
       kn_r      <= i_job.kn;
       filler_r  <= i_job.filler;
@@ -266,7 +256,7 @@ module wfec_iter
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       crc_last_r <= 1'b0;
-    end else if (state_r == EX_IDLE) begin
+    end else if (state_r == IT_IDLE) begin
       crc_last_r <= 1'b0;
     end else if (crc_done) begin
       crc_last_r <= crc_ok;
@@ -282,11 +272,11 @@ module wfec_iter
       wb_buf_r   <= BUF_W'(2);
       crc_buf_r  <= BUF_W'(0);
     end else begin
-      if (i_start && state_r == EX_IDLE) begin
+      if (i_start && state_r == IT_IDLE) begin
         buf_odd_r  <= (held_r == BUF_W'(0)) ? BUF_W'(1) : BUF_W'(0);
         buf_even_r <= (held_r == BUF_W'(2)) ? BUF_W'(1) : BUF_W'(2);
       end
-      if (state_nxt == EX_DONE && state_r != EX_DRAIN) held_r <= write_buf;
+      if (state_nxt == IT_DONE && state_r != IT_DRAIN) held_r <= write_buf;
       if (i_wb_start) wb_buf_r <= held_r;
       if (crc_start) crc_buf_r <= write_buf;
     end
@@ -317,7 +307,7 @@ module wfec_iter
   assign o_gen_kn          = kn_r;
   assign o_gen_p0          = p0_r;
   assign o_gen_q           = q_r;
-  assign o_gen_ready       = gen_active_r && (state_r inside {EX_RUN, EX_DRAIN});
+  assign o_gen_ready       = gen_active_r && (state_r inside {IT_RUN, IT_DRAIN});
 
   assign o_hi_dec          = decoder;
   assign o_hi_first        = (hi_r <= HI_W'(2));
@@ -430,7 +420,7 @@ module wfec_iter
       err_siso_r   <= 1'b0;
       err_hard_r   <= 1'b0;
     end else begin
-      o_step_valid <= data_valid && state_r == EX_RUN && !abort;
+      o_step_valid <= data_valid && state_r == IT_RUN && !abort;
       read_valid_r <= {pipe_valid_r, step_fire};
       err_sys_r    <= data_valid && sys_err;
       err_p1_r     <= data_valid && par_err && !decoder;
@@ -457,7 +447,7 @@ module wfec_iter
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else begin
-      out_valid_r <= i_out_valid && state_r == EX_RUN && !abort;
+      out_valid_r <= i_out_valid && state_r == IT_RUN && !abort;
     end
   end
 
@@ -564,8 +554,8 @@ module wfec_iter
   wfec_iter_crc u_crc (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (state_r == EX_DRAIN),
-      .i_job_start (i_start && state_r == EX_IDLE),
+      .i_clear     (state_r == IT_DRAIN),
+      .i_job_start (i_start && state_r == IT_IDLE),
       .i_crc_len   (i_job.crc_len),
       .i_poly      (i_job.crc_poly),
       .i_m         (i_job.m),
@@ -606,14 +596,14 @@ module wfec_iter
       .o_out_flush     (o_out_flush)
   );
 
-  assign o_done   = (state_r == EX_DONE);
+  assign o_done   = (state_r == IT_DONE);
   assign o_result = o_done ? result_r : '0;
 
   logic unused_inputs;
   assign unused_inputs = ^i_job;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == EX_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == IT_IDLE);
   // a new job needs both unheld buffers, so the write-back two jobs back must be over
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_start |-> !pack_busy || wb_buf_r == held_r);
@@ -625,7 +615,7 @@ module wfec_iter
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_hi_start |-> !out_valid_r && !gen_active_r && pipe_valid_r == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_out_valid && state_r == EX_RUN |-> 32'(i_out_tag.addr) < 32'(m_r));
+                   i_out_valid && state_r == IT_RUN |-> 32'(i_out_tag.addr) < 32'(m_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    step_fire |-> 32'(gen_addr) < 32'(m_r) && 32'(step_r) < 32'(m_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -28,15 +28,6 @@ module wfec_iter_crc
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned BYTE_W = 8;
 
-  typedef enum logic [2:0] {
-    PASS_IDLE,
-    PASS_WAIT,
-    PASS_READ,
-    PASS_DRAIN,
-    PASS_MUL,
-    PASS_CHECK
-  } pass_state_e;
-
   // up to eight register steps, first bit in data[0]
   function automatic logic [CRC_MAX-1:0] crc_feed(
       input logic [CRC_MAX-1:0] state, input logic [BYTE_W-1:0] data,
@@ -110,7 +101,7 @@ module wfec_iter_crc
 
   assign const_ready = (xm_left_r == '0) && (ones_left_r == '0);
 
-  pass_state_e state_r, state_nxt;
+  crc_pass_state_e state_r, state_nxt;
   logic [WADDR_W-1:0] word_r, word_nxt;
   logic [WADDR_W-1:0] word_last;
   logic [COUNT_W-1:0] last_count;

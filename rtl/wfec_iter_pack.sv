@@ -39,15 +39,6 @@ module wfec_iter_pack
   localparam int unsigned QUEUE_W = BYTE_W + COUNT_W;
   localparam int unsigned BEATS_W = K_W - 6 + 1;
 
-  typedef enum logic [2:0] {
-    WB_IDLE,
-    WB_REQ,
-    WB_STREAM,
-    WB_FLUSH,
-    WB_WAIT,
-    WB_DONE
-  } wb_state_e;
-
   wb_state_e state_r, state_nxt;
   logic flush_pending_r, flush_pending_nxt;
   logic parity_r, parity_nxt;

@@ -68,10 +68,6 @@ package wfec_pkg;
   parameter int unsigned WB_VIT = 1;
   parameter int unsigned WB_RATEDM = 2;
 
-  // job types this configuration runs, others fail admission check 15
-  parameter bit HAS_CC_DEC = 1'b1;
-  parameter bit HAS_ENC = 1'b1;
-  parameter bit HAS_HARQ = 1'b1;
 
   parameter logic [31:0] ID_VALUE = 32'h5746_0100;
 
@@ -143,7 +139,8 @@ package wfec_pkg;
     GRP_EXTR     = 4'd4,
     GRP_BOUNDARY = 4'd5,
     GRP_HARD     = 4'd6,
-    GRP_SURVIVOR = 4'd7
+    GRP_SURVIVOR = 4'd7,
+    GRP_WINDOW   = 4'd8
   } ram_group_e;
 
   // error detail for bus errors
@@ -314,5 +311,102 @@ package wfec_pkg;
 
   typedef llr_req_t [LLR_RAMS-1:0] llr_port_req_t;
   typedef llr_rsp_t [LLR_RAMS-1:0] llr_port_rsp_t;
+
+  // unit state machines
+
+  // rate matching output engine
+  typedef enum logic [2:0] {
+    OUT_IDLE,
+    OUT_SPLIT,
+    OUT_PLACE,
+    OUT_RUN,
+    OUT_WAIT,
+    OUT_STOP
+  } rdm_out_state_e;
+
+  // admission
+  typedef enum logic [2:0] {
+    ADM_IDLE,
+    ADM_NATIVE,
+    ADM_SIZE,
+    ADM_CHECK,
+    ADM_INTERLEAVER,
+    ADM_READY
+  } adm_state_e;
+
+  // rate de-matching load engine
+  typedef enum logic [2:0] {
+    RDM_IDLE,
+    RDM_INIT,
+    RDM_STREAM,
+    RDM_FLUSH,
+    RDM_DRAIN,
+    RDM_STOP,
+    RDM_RAW
+  } rdm_state_e;
+
+  // output write-back client
+  typedef enum logic [2:0] {
+    WB_IDLE,
+    WB_REQ,
+    WB_STREAM,
+    WB_FLUSH,
+    WB_WAIT,
+    WB_DONE
+  } wb_state_e;
+
+  // turbo execute sequencer
+  typedef enum logic [2:0] {
+    IT_IDLE,
+    IT_HI_START,
+    IT_RUN,
+    IT_HI_END,
+    IT_CRC_WAIT,
+    IT_DRAIN,
+    IT_DONE
+  } iter_state_e;
+
+  // completion writer
+  typedef enum logic [2:0] {
+    CW_IDLE,
+    CW_REQ,
+    CW_LOW,
+    CW_HIGH,
+    CW_RESP
+  } cpl_state_e;
+
+  // viterbi execute sequencer
+  typedef enum logic [2:0] {
+    VIT_IDLE,
+    VIT_PREP,
+    VIT_RUN,
+    VIT_SEARCH,
+    VIT_TRACE,
+    VIT_DONE
+  } vit_state_e;
+
+  // encoder
+  typedef enum logic [3:0] {
+    ENC_IDLE,
+    ENC_MOD7,
+    ENC_COPY,
+    ENC_RUN1,
+    ENC_CIRC,
+    ENC_RUN2,
+    ENC_SEED,
+    ENC_CC_RUN,
+    ENC_FINISH,
+    ENC_DONE
+  } enc_state_e;
+
+  // crc pass
+  typedef enum logic [2:0] {
+    PASS_IDLE,
+    PASS_WAIT,
+    PASS_READ,
+    PASS_DRAIN,
+    PASS_MUL,
+    PASS_CHECK
+  } crc_pass_state_e;
 
 endpackage

@@ -82,17 +82,7 @@ module wfec_ratedm
   localparam logic [1:0] SEL_P2 = 2'(RAM_P2);
   localparam logic [10:0] THIRD_SCALE = 11'd683;
 
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_INIT,
-    ST_STREAM,
-    ST_FLUSH,
-    ST_DRAIN,
-    ST_STOP,
-    ST_RAW
-  } state_e;
-
-  state_e state_r, state_nxt;
+  rdm_state_e state_r, state_nxt;
 
   // job constants
   logic conv_r;
@@ -293,7 +283,7 @@ module wfec_ratedm
   always_comb begin
     init_count_nxt = init_count_r;
     init_pos_nxt   = init_pos_r;
-    if (state_r == ST_INIT && init_count_r < (SLOT_W + 1)'(SLOTS)) begin
+    if (state_r == RDM_INIT && init_count_r < (SLOT_W + 1)'(SLOTS)) begin
       init_count_nxt = init_count_r + (SLOT_W + 1)'(1);
       init_pos_nxt   = init_pos_wrap[NCB_W] ? init_pos_inc[NCB_W-1:0] : init_pos_wrap[NCB_W-1:0];
     end
@@ -325,7 +315,7 @@ module wfec_ratedm
     end else begin
       init_count_r   <= init_count_nxt;
       init_pos_r     <= init_pos_nxt;
-      init_a_valid_r <= (state_r == ST_INIT) && (init_count_r < (SLOT_W + 1)'(SLOTS));
+      init_a_valid_r <= (state_r == RDM_INIT) && (init_count_r < (SLOT_W + 1)'(SLOTS));
       init_a_slot_r  <= SLOT_W'(init_count_r);
       init_a_pos_r   <= init_pos_r;
       init_a_bit_r   <= init_a_bit;
@@ -457,7 +447,7 @@ module wfec_ratedm
   // groups of eight llrs, past e the group pads with zeros up to ncb
   assign gen_more = (rem_e_r > 0) || (rem_n_r > 0);
   assign gen_beat = slot_beat[0];
-  assign gen_valid = (state_r == ST_STREAM) && gen_more && (!gen_beat || src_valid);
+  assign gen_valid = (state_r == RDM_STREAM) && gen_more && (!gen_beat || src_valid);
   assign grp_consumed = grp_valid_r && (&wcb_done);
   assign grp_can_load = !grp_valid_r || grp_consumed;
   assign beat_err = gen_beat && src_err;
@@ -486,7 +476,7 @@ module wfec_ratedm
     grp_valid_nxt = grp_valid_r;
     if (grp_consumed) grp_valid_nxt = 1'b0;
     if (take) grp_valid_nxt = 1'b1;
-    if (stop_now || state_r == ST_STOP) grp_valid_nxt = 1'b0;
+    if (stop_now || state_r == RDM_STOP) grp_valid_nxt = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -547,7 +537,7 @@ module wfec_ratedm
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_clear     (clear),
-        .i_stop      (stop_now || state_r == ST_STOP),
+        .i_stop      (stop_now || state_r == RDM_STOP),
         .i_grp_valid (grp_valid_r),
         .i_grp_fresh (grp_fresh_r),
         .i_sel       (wcb_sel[r]),
@@ -555,7 +545,7 @@ module wfec_ratedm
         .i_entry     (grp_entry_r),
         .i_value     (grp_value_r),
         .o_done      (wcb_done[r]),
-        .i_flush_buf (state_r == ST_FLUSH),
+        .i_flush_buf (state_r == RDM_FLUSH),
         .o_buf_valid (wcb_buf_valid[r]),
         .o_idle      (wcb_idle[r]),
         .o_req       (wcb_req[r]),
@@ -575,7 +565,7 @@ module wfec_ratedm
     end else if (fill_active_r) begin
       fill_word_r <= fill_word_r + 2'd1;
       if (fill_word_r == 2'(FILL_WORDS - 1) ||
-          {fill_word_r + 2'd1, 3'd0} >= filler_r || state_r != ST_INIT) begin
+          {fill_word_r + 2'd1, 3'd0} >= filler_r || state_r != RDM_INIT) begin
         fill_active_r <= 1'b0;
       end
     end
@@ -583,8 +573,8 @@ module wfec_ratedm
 
   always_comb begin
     o_buf_req = wcb_req | wb_buf_req;
-    if (state_r == ST_RAW) o_buf_req[RAM_SYS] = raw_req;
-    if (fill_active_r && state_r == ST_INIT) begin
+    if (state_r == RDM_RAW) o_buf_req[RAM_SYS] = raw_req;
+    if (fill_active_r && state_r == RDM_INIT) begin
       o_buf_req[RAM_SYS].en   = 1'b1;
       o_buf_req[RAM_SYS].we   = 1'b1;
       o_buf_req[RAM_SYS].addr = WADDR_W'(fill_word_r);
@@ -604,11 +594,11 @@ module wfec_ratedm
     end
   end
 
-  assign raw_beat_err = (state_r == ST_RAW) && raw_ready && i_load_beat_valid && i_load_beat.err;
-  assign stop_now = (state_r != ST_IDLE && state_r != ST_STOP) &&
+  assign raw_beat_err = (state_r == RDM_RAW) && raw_ready && i_load_beat_valid && i_load_beat.err;
+  assign stop_now = (state_r != RDM_IDLE && state_r != RDM_STOP) &&
       (i_flush || parity_hit || beat_err && gen_valid || raw_beat_err ||
        (i_load_done && i_load_err) || (i_hrd_done && i_hrd_err));
-  assign pass_end = (state_r == ST_STREAM) && harq_pass_r && !gen_more && !grp_valid_nxt &&
+  assign pass_end = (state_r == RDM_STREAM) && harq_pass_r && !gen_more && !grp_valid_nxt &&
       !stop_now;
 
   // step sequence
@@ -651,9 +641,9 @@ module wfec_ratedm
     end
 
     case (state_r)
-      ST_IDLE: begin
+      RDM_IDLE: begin
         if (i_start) begin
-          state_nxt          = raw_job(i_job.opcode) ? ST_RAW : ST_INIT;
+          state_nxt          = raw_job(i_job.opcode) ? RDM_RAW : RDM_INIT;
           req_pending_nxt    = !harq_load(i_job.opcode, i_job.harq_en, i_job.harq_first);
           load_busy_nxt      = 1'b0;
           flush_sent_nxt     = 1'b0;
@@ -665,44 +655,44 @@ module wfec_ratedm
           err_detail_nxt     = '0;
         end
       end
-      ST_INIT: begin
+      RDM_INIT: begin
         if (init_count_r == (SLOT_W + 1)'(SLOTS) && !init_a_valid_r && !init_b_valid_r &&
             !fill_active_r) begin
-          state_nxt = ST_STREAM;
+          state_nxt = RDM_STREAM;
         end
       end
-      ST_STREAM: begin
+      RDM_STREAM: begin
         if (pass_end) begin
-          state_nxt       = ST_INIT;
+          state_nxt       = RDM_INIT;
           harq_pass_nxt   = 1'b0;
           req_pending_nxt = 1'b1;
         end else if (!gen_more && !grp_valid_nxt) begin
-          state_nxt = ST_FLUSH;
+          state_nxt = RDM_FLUSH;
         end
       end
-      ST_RAW: begin
-        if (raw_done) state_nxt = ST_DRAIN;
+      RDM_RAW: begin
+        if (raw_done) state_nxt = RDM_DRAIN;
       end
-      ST_FLUSH: begin
-        if (wcb_buf_valid == '0) state_nxt = ST_DRAIN;
+      RDM_FLUSH: begin
+        if (wcb_buf_valid == '0) state_nxt = RDM_DRAIN;
       end
-      ST_DRAIN: begin
+      RDM_DRAIN: begin
         if (&wcb_idle && !load_busy_r && !req_pending_r && !hrd_busy_r && !hrd_pending_r) begin
-          state_nxt = ST_IDLE;
+          state_nxt = RDM_IDLE;
           done_nxt  = 1'b1;
         end
       end
-      ST_STOP: begin
+      RDM_STOP: begin
         if (!load_busy_nxt && !hrd_busy_nxt) begin
-          state_nxt = ST_IDLE;
+          state_nxt = RDM_IDLE;
           done_nxt  = 1'b1;
         end
       end
-      default: state_nxt = ST_IDLE;
+      default: state_nxt = RDM_IDLE;
     endcase
 
     if (stop_now) begin
-      state_nxt       = ST_STOP;
+      state_nxt       = RDM_STOP;
       req_pending_nxt = 1'b0;
       hrd_pending_nxt = 1'b0;
       if (err_r == ERR_NONE && !i_flush) begin
@@ -716,13 +706,13 @@ module wfec_ratedm
         end
       end
     end
-    if (state_r == ST_STOP && load_busy_r && !flush_sent_r) flush_sent_nxt = 1'b1;
-    if (state_r == ST_STOP && hrd_busy_r && !hrd_flush_sent_r) hrd_flush_sent_nxt = 1'b1;
+    if (state_r == RDM_STOP && load_busy_r && !flush_sent_r) flush_sent_nxt = 1'b1;
+    if (state_r == RDM_STOP && hrd_busy_r && !hrd_flush_sent_r) hrd_flush_sent_nxt = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r          <= ST_IDLE;
+      state_r          <= RDM_IDLE;
       req_pending_r    <= 1'b0;
       load_busy_r      <= 1'b0;
       flush_sent_r     <= 1'b0;
@@ -750,21 +740,21 @@ module wfec_ratedm
 
   // load client
   assign o_load_req_valid = req_pending_r &&
-      (state_r == ST_INIT || state_r == ST_STREAM || state_r == ST_RAW);
+      (state_r == RDM_INIT || state_r == RDM_STREAM || state_r == RDM_RAW);
   assign o_load_req.addr = o_load_req_valid ? src_addr_r : '0;
   assign o_load_req.bytes = o_load_req_valid ? load_bytes_r : '0;
   assign o_load_raw = o_load_req_valid && raw_r;
-  assign o_load_beat_ready = (state_r == ST_STOP) || ((state_r == ST_RAW) && raw_ready) ||
-      ((state_r == ST_STREAM) && !harq_pass_r && gen_beat && (grp_can_load || i_load_beat.err));
-  assign o_load_flush = (state_r == ST_STOP) && load_busy_r && !flush_sent_r;
+  assign o_load_beat_ready = (state_r == RDM_STOP) || ((state_r == RDM_RAW) && raw_ready) ||
+      ((state_r == RDM_STREAM) && !harq_pass_r && gen_beat && (grp_can_load || i_load_beat.err));
+  assign o_load_flush = (state_r == RDM_STOP) && load_busy_r && !flush_sent_r;
 
   // harq read client
-  assign o_hrd_req_valid = hrd_pending_r && (state_r == ST_INIT || state_r == ST_STREAM);
+  assign o_hrd_req_valid = hrd_pending_r && (state_r == RDM_INIT || state_r == RDM_STREAM);
   assign o_hrd_req.addr = o_hrd_req_valid ? harq_addr_r : '0;
   assign o_hrd_req.bytes = o_hrd_req_valid ? BYTES_W'(ncb_r) : '0;
-  assign o_hrd_beat_ready = (state_r == ST_STOP) && hrd_busy_r ||
-      ((state_r == ST_STREAM) && harq_pass_r && gen_beat && (grp_can_load || i_hrd_beat.err));
-  assign o_hrd_flush = (state_r == ST_STOP) && hrd_busy_r && !hrd_flush_sent_r;
+  assign o_hrd_beat_ready = (state_r == RDM_STOP) && hrd_busy_r ||
+      ((state_r == RDM_STREAM) && harq_pass_r && gen_beat && (grp_can_load || i_hrd_beat.err));
+  assign o_hrd_flush = (state_r == RDM_STOP) && hrd_busy_r && !hrd_flush_sent_r;
 
   // information bits for the encoders
   wfec_ratedm_raw u_raw (
@@ -775,7 +765,7 @@ module wfec_ratedm
       .i_filler    (i_job.filler),
       .i_m         (i_job.m),
       .i_k         (i_job.k),
-      .i_stop      (stop_now || state_r != ST_RAW),
+      .i_stop      (stop_now || state_r != RDM_RAW),
       .o_done      (raw_done),
       .i_beat_valid(i_load_beat_valid),
       .i_beat      (i_load_beat.data),
@@ -829,10 +819,10 @@ module wfec_ratedm
 
 `ifndef SYNTHESIS
   wfec_ratedm_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == RDM_IDLE);
 
   wfec_ratedm_flush_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> state_r != ST_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> state_r != RDM_IDLE);
 
   wfec_ratedm_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -852,12 +842,12 @@ module wfec_ratedm
   wfec_ratedm_port_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (wb_buf_req[RAM_SYS].en || wb_buf_req[RAM_P1].en || wb_buf_req[RAM_P2].en) |->
-      (state_r == ST_IDLE));
+      (state_r == RDM_IDLE));
 
   // rmw passes need a circular buffer longer than the ram pipelines
   wfec_ratedm_ncb_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == ST_STREAM) |-> (ncb_r >= NCB_W'(64)));
+      (state_r == RDM_STREAM) |-> (ncb_r >= NCB_W'(64)));
 `endif
 
 endmodule

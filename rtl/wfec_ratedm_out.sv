@@ -52,15 +52,6 @@ module wfec_ratedm_out
   localparam int unsigned BYTE_W = $clog2(AXI_SW + 1);
   localparam logic [10:0] THIRD_SCALE = 11'd683;
 
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_SPLIT,
-    ST_PLACE,
-    ST_RUN,
-    ST_WAIT,
-    ST_STOP
-  } state_e;
-
   // a read in flight
   typedef struct packed {
     logic valid;
@@ -75,7 +66,7 @@ module wfec_ratedm_out
     logic [CNT_W-1:0] count;
   } chunk_t;
 
-  state_e state_r, state_nxt;
+  rdm_out_state_e state_r, state_nxt;
 
   // job constants
   logic harq_r;
@@ -216,7 +207,7 @@ module wfec_ratedm_out
       par_r   <= 1'b0;
       bit_r   <= '0;
       phase_r <= '0;
-    end else if (state_r == ST_SPLIT) begin
+    end else if (state_r == OUT_SPLIT) begin
       par_r   <= 1'b0;
       phase_r <= '0;
       if (turbo_r && par_offset[NCB_W]) begin
@@ -269,7 +260,7 @@ module wfec_ratedm_out
   end
 
   assign in_flight = QCNT_W'(flight_r[0].valid) + QCNT_W'(flight_r[1].valid);
-  assign issue = (state_r == ST_RUN) && walk_active_r && !stop_now &&
+  assign issue = (state_r == OUT_RUN) && walk_active_r && !stop_now &&
       (32'(q_count) + 32'(in_flight) < QDEPTH);
 
   always_comb begin
@@ -300,7 +291,7 @@ module wfec_ratedm_out
     end
 
     // lane and address of the start bit
-    if (state_r == ST_PLACE) begin
+    if (state_r == OUT_PLACE) begin
       walk_active_nxt = 1'b1;
       walk_par_nxt    = par_r;
       walk_phase_nxt  = phase_r;
@@ -432,11 +423,11 @@ module wfec_ratedm_out
   assign move = (asm_count_r != '0) && (!beat_valid_r || beat_take) &&
       (asm_count_r == BYTE_W'(AXI_SW) || (reader_done && acc_count_r == '0));
   assign emit_ready = move ? 1'b1 : (32'(asm_count_r) + 32'(emit_bytes) <= AXI_SW);
-  assign emit = (state_r == ST_RUN) && emit_ready &&
+  assign emit = (state_r == OUT_RUN) && emit_ready &&
       (acc_count_r >= ACC_W'(WORD_ENTRIES) || (reader_done && acc_count_r != '0));
   assign acc_kept = !emit ? acc_count_r :
       (acc_count_r >= ACC_W'(WORD_ENTRIES)) ? acc_count_r - ACC_W'(WORD_ENTRIES) : '0;
-  assign q_pop = (state_r == ST_RUN) && !q_empty && !stop_now && (acc_kept <= ACC_W'(WORD_ENTRIES));
+  assign q_pop = (state_r == OUT_RUN) && !q_empty && !stop_now && (acc_kept <= ACC_W'(WORD_ENTRIES));
 
   always_comb begin
     logic [ACC-1:0][LLR_W-1:0] shifted;
@@ -518,7 +509,7 @@ module wfec_ratedm_out
   assign client_err = harq_r ? i_hwr_err : i_out_err;
   assign client_resp = harq_r ? i_hwr_resp : i_out_resp;
   assign client_id = harq_r ? CLI_HARQ_WR : CLI_OUT;
-  assign client_flush = (state_r == ST_STOP) && client_busy_r && !flush_sent_r;
+  assign client_flush = (state_r == OUT_STOP) && client_busy_r && !flush_sent_r;
 
   always_comb begin
     o_out_req_valid  = 1'b0;
@@ -548,7 +539,7 @@ module wfec_ratedm_out
     end
   end
 
-  assign stop_now = (state_r != ST_IDLE) && (state_r != ST_STOP) &&
+  assign stop_now = (state_r != OUT_IDLE) && (state_r != OUT_STOP) &&
       (i_flush || parity_hit || (client_done && client_err));
 
   // step sequence
@@ -577,9 +568,9 @@ module wfec_ratedm_out
     end
 
     unique case (state_r)
-      ST_IDLE: begin
+      OUT_IDLE: begin
         if (i_start) begin
-          state_nxt       = ST_SPLIT;
+          state_nxt       = OUT_SPLIT;
           req_pending_nxt = 1'b1;
           client_busy_nxt = 1'b0;
           issued_nxt      = 1'b0;
@@ -589,33 +580,33 @@ module wfec_ratedm_out
           harq_wr_nxt     = HARQ_NONE;
         end
       end
-      ST_SPLIT: state_nxt = ST_PLACE;
-      ST_PLACE: state_nxt = ST_RUN;
-      ST_RUN: begin
+      OUT_SPLIT: state_nxt = OUT_PLACE;
+      OUT_PLACE: state_nxt = OUT_RUN;
+      OUT_RUN: begin
         if (reader_done && acc_count_r == '0 && asm_count_r == '0 && !beat_valid_r &&
             !req_pending_r) begin
-          state_nxt = ST_WAIT;
+          state_nxt = OUT_WAIT;
         end
       end
-      ST_WAIT: begin
+      OUT_WAIT: begin
         if (!client_busy_nxt) begin
-          state_nxt = ST_IDLE;
+          state_nxt = OUT_IDLE;
           done_nxt  = 1'b1;
           if (harq_r) harq_wr_nxt = HARQ_FULL;
         end
       end
-      ST_STOP: begin
+      OUT_STOP: begin
         if (!client_busy_nxt) begin
-          state_nxt = ST_IDLE;
+          state_nxt = OUT_IDLE;
           done_nxt  = 1'b1;
           if (harq_r && issued_r) harq_wr_nxt = HARQ_PARTIAL;
         end
       end
-      default:  state_nxt = ST_IDLE;
+      default:  state_nxt = OUT_IDLE;
     endcase
 
     if (stop_now) begin
-      state_nxt       = ST_STOP;
+      state_nxt       = OUT_STOP;
       done_nxt        = 1'b0;
       req_pending_nxt = 1'b0;
       if (err_r == ERR_NONE && !i_flush && parity_hit) begin
@@ -628,7 +619,7 @@ module wfec_ratedm_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= ST_IDLE;
+      state_r       <= OUT_IDLE;
       req_pending_r <= 1'b0;
       client_busy_r <= 1'b0;
       issued_r      <= 1'b0;
@@ -670,8 +661,7 @@ module wfec_ratedm_out
   end
 
   wfec_ratedm_out_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
-
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == OUT_IDLE);
 
   wfec_ratedm_out_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -693,7 +683,7 @@ module wfec_ratedm_out
   // every beat of the request is sent before the job ends
   wfec_ratedm_out_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == ST_RUN && state_nxt == ST_WAIT) |->
+      (state_r == OUT_RUN && state_nxt == OUT_WAIT) |->
       32'(beats_r) == (32'(bytes_r) + AXI_SW - 1) / AXI_SW);
 `endif
 

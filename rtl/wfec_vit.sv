@@ -51,18 +51,9 @@ module wfec_vit
   localparam int unsigned OUT_BUFS = 2;
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(GROUPS - 1);
 
-  typedef enum logic [2:0] {
-    EX_IDLE,
-    EX_PREP,
-    EX_RUN,
-    EX_SEARCH,
-    EX_TRACE,
-    EX_DONE
-  } ex_state_e;
-
   typedef logic [STATE_W-1:0] state_t;
 
-  ex_state_e state_r, state_nxt;
+  vit_state_e state_r, state_nxt;
   logic [GROUP_W-1:0] group_r, group_nxt;
   logic [STEP_W-1:0] step_r, step_nxt;
   logic [HI_W-1:0] pass_r, pass_nxt;
@@ -102,7 +93,7 @@ module wfec_vit
   logic tb_last;
   logic [GROUP_W-1:0] tb_group;
 
-  assign busy  = !(state_r inside {EX_IDLE, EX_DONE});
+  assign busy  = !(state_r inside {VIT_IDLE, VIT_DONE});
   assign abort = busy && (i_flush || llr_err || surv_err);
 
   // sequencer
@@ -118,21 +109,21 @@ module wfec_vit
     result_nxt     = result_r;
 
     case (state_r)
-      EX_IDLE: begin
+      VIT_IDLE: begin
         group_nxt      = '0;
         step_nxt       = '0;
         pass_nxt       = HI_W'(1);
         first_step_nxt = 1'b1;
-        if (i_start) state_nxt = EX_PREP;
+        if (i_start) state_nxt = VIT_PREP;
       end
 
       // first step's llrs, timed like a step without acs
-      EX_PREP: begin
+      VIT_PREP: begin
         group_nxt = group_r + GROUP_W'(1);
-        if (group_r == LAST_GROUP) state_nxt = EX_RUN;
+        if (group_r == LAST_GROUP) state_nxt = VIT_RUN;
       end
 
-      EX_RUN: begin
+      VIT_RUN: begin
         group_nxt = group_r + GROUP_W'(1);
         if (group_r == LAST_GROUP) begin
           first_step_nxt = 1'b0;
@@ -140,12 +131,12 @@ module wfec_vit
           if (step_r == last_step_r) begin
             step_nxt    = '0;
             feeding_nxt = 1'b1;
-            state_nxt   = EX_SEARCH;
+            state_nxt   = VIT_SEARCH;
           end
         end
       end
 
-      EX_SEARCH: begin
+      VIT_SEARCH: begin
         if (feeding_r) begin
           group_nxt = group_r + GROUP_W'(1);
           if (group_r == LAST_GROUP) feeding_nxt = 1'b0;
@@ -154,31 +145,31 @@ module wfec_vit
           if (best_bites) begin
             end_state_nxt = best_state;
             tb_ok_nxt     = 1'b1;
-            state_nxt     = EX_TRACE;
+            state_nxt     = VIT_TRACE;
           end else if (pass_r == HI_W'(max_iter_r)) begin
             end_state_nxt = bite_any ? bite_state : best_state;
             tb_ok_nxt     = bite_any;
-            state_nxt     = EX_TRACE;
+            state_nxt     = VIT_TRACE;
           end else begin
             pass_nxt       = pass_r + HI_W'(1);
             first_step_nxt = 1'b1;
-            state_nxt      = EX_PREP;
+            state_nxt      = VIT_PREP;
           end
         end
       end
 
-      EX_TRACE: begin
+      VIT_TRACE: begin
         if (tb_last) begin
           result_nxt            = '0;
           result_nxt.iters_used = pass_r;
           result_nxt.tb_ok      = tb_ok_r;
-          state_nxt             = EX_DONE;
+          state_nxt             = VIT_DONE;
         end
       end
 
-      EX_DONE: state_nxt = EX_IDLE;
+      VIT_DONE: state_nxt = VIT_IDLE;
 
-      default: state_nxt = EX_IDLE;
+      default: state_nxt = VIT_IDLE;
     endcase
 
     // stop at once, nothing of this unit is outstanding on the bus
@@ -191,13 +182,13 @@ module wfec_vit
         result_nxt.err        = ERR_PARITY;
         result_nxt.err_detail = 8'(GRP_SURVIVOR);
       end
-      state_nxt = EX_DONE;
+      state_nxt = VIT_DONE;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= EX_IDLE;
+      state_r      <= VIT_IDLE;
       group_r      <= '0;
       step_r       <= '0;
       pass_r       <= '0;
@@ -220,7 +211,7 @@ module wfec_vit
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start && state_r == EX_IDLE) begin
+    if (i_start && state_r == VIT_IDLE) begin
       last_step_r <= STEP_W'(i_job.k - K_W'(1));
       max_iter_r  <= i_job.max_iter;
       rate3_r     <= i_job.cc_rate;
@@ -234,9 +225,9 @@ module wfec_vit
   logic [LLR_RAMS-1:0][LLR_W-1:0] llr_r;
   logic [LLR_RAMS-1:0] llr_rerr_r;
 
-  assign fetch_step = (state_r == EX_PREP) ? '0 : step_r + STEP_W'(1);
+  assign fetch_step = (state_r == VIT_PREP) ? '0 : step_r + STEP_W'(1);
   assign fetch = group_r == '0 && !abort &&
-      (state_r == EX_PREP || (state_r == EX_RUN && step_r != last_step_r));
+      (state_r == VIT_PREP || (state_r == VIT_RUN && step_r != last_step_r));
 
   always_comb begin
     o_buf_req = '0;
@@ -254,7 +245,7 @@ module wfec_vit
       llr_valid_r   <= 1'b0;
     end else begin
       fetch_valid_r <= {fetch_valid_r[RAM_RD_LAT-2:0], fetch};
-      llr_valid_r   <= fetch_valid_r[RAM_RD_LAT-1] && (state_r inside {EX_PREP, EX_RUN});
+      llr_valid_r   <= fetch_valid_r[RAM_RD_LAT-1] && (state_r inside {VIT_PREP, VIT_RUN});
     end
   end
 
@@ -288,7 +279,7 @@ module wfec_vit
   logic [CC_ACS-1:0][PM_W-1:0] acs_diff;
   logic [2:0][STATE_W:0] gen;
 
-  assign acs_en = (state_r == EX_RUN) && !abort;
+  assign acs_en = (state_r == VIT_RUN) && !abort;
   assign gen[0] = i_job.g0;
   assign gen[1] = i_job.g1;
   assign gen[2] = i_job.cc_rate ? i_job.g2 : '0;
@@ -299,7 +290,7 @@ module wfec_vit
   ) u_acs (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (i_start && state_r == EX_IDLE),
+      .i_clear     (i_start && state_r == VIT_IDLE),
       .i_gen       (gen),
       .i_bm_load   (llr_valid_r && busy),
       .i_llr       (llr_r),
@@ -319,7 +310,7 @@ module wfec_vit
   ) u_best (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_valid     (state_r == EX_SEARCH && feeding_r),
+      .i_valid     (state_r == VIT_SEARCH && feeding_r),
       .i_group     (group_r),
       .i_metric    (metric),
       .i_tag       (tag),
@@ -396,7 +387,7 @@ module wfec_vit
   logic tb_bit;
   logic [OUT_BUFS-1:0][CC_KMAX-1:0] out_bits_r;
 
-  assign tb_read  = (state_r == EX_TRACE) && !abort && rd_count_r <= (STEP_W + 1)'(last_step_r);
+  assign tb_read  = (state_r == VIT_TRACE) && !abort && rd_count_r <= (STEP_W + 1)'(last_step_r);
   assign tb_bit   = word_r[{tb_state_r[STATE_W-1], tb_state_r[DEC_BIT_W-2:0]}];
   assign tb_last  = word_valid_r && proc_step_r == '0;
   assign surv_err = word_valid_r && word_err_r;
@@ -407,7 +398,7 @@ module wfec_vit
       word_valid_r <= 1'b0;
     end else begin
       tb_pipe_r    <= {tb_pipe_r[RAM_RD_LAT-2:0], tb_read};
-      word_valid_r <= tb_pipe_r[RAM_RD_LAT-1] && state_r == EX_TRACE && !abort;
+      word_valid_r <= tb_pipe_r[RAM_RD_LAT-1] && state_r == VIT_TRACE && !abort;
     end
   end
 
@@ -417,7 +408,7 @@ module wfec_vit
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r != EX_TRACE) begin
+    if (state_r != VIT_TRACE) begin
       rd_count_r  <= '0;
       rd_step_r   <= last_step_r;
       proc_step_r <= last_step_r;
@@ -446,14 +437,14 @@ module wfec_vit
       held_r     <= 1'b0;
       wb_buf_r   <= 1'b0;
     end else begin
-      if (i_start && state_r == EX_IDLE) exec_buf_r <= !held_r;
+      if (i_start && state_r == VIT_IDLE) exec_buf_r <= !held_r;
       if (tb_last && !abort) held_r <= exec_buf_r;
       if (i_wb_start) wb_buf_r <= held_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (word_valid_r && state_r == EX_TRACE) begin
+    if (word_valid_r && state_r == VIT_TRACE) begin
       out_bits_r[exec_buf_r][proc_step_r] <= tb_state_r[STATE_W-1];
     end
   end
@@ -480,21 +471,21 @@ module wfec_vit
       .o_out_flush     (o_out_flush)
   );
 
-  assign o_done   = (state_r == EX_DONE);
+  assign o_done   = (state_r == VIT_DONE);
   assign o_result = o_done ? result_r : '0;
 
   logic unused_inputs;
   assign unused_inputs = ^{i_job, acs_diff};
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == EX_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == VIT_IDLE);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_start |-> !wb_busy);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_start |-> 32'(i_job.k) >= CC_KMIN && 32'(i_job.k) <= CC_KMAX &&
                    i_job.max_iter != '0 && i_job.max_iter <= 4'd4);
   // the running job never writes the buffer under write-back
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   wb_busy && state_r == EX_TRACE |-> wb_buf_r != exec_buf_r);
+                   wb_busy && state_r == VIT_TRACE |-> wb_buf_r != exec_buf_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dec_valid_r && tb_read));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    llr_valid_r && busy |-> group_r == LAST_GROUP);

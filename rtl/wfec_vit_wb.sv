@@ -32,15 +32,6 @@ module wfec_vit_wb
   localparam int unsigned BEAT_W = $clog2(BEATS_MAX + 1);
   localparam int unsigned BIT_W = $clog2(AXI_DW);
 
-  typedef enum logic [2:0] {
-    WB_IDLE,
-    WB_REQ,
-    WB_STREAM,
-    WB_FLUSH,
-    WB_WAIT,
-    WB_DONE
-  } wb_state_e;
-
   wb_state_e state_r, state_nxt;
   logic flush_pending_r, flush_pending_nxt;
   logic bus_err_r, bus_err_nxt;

@@ -28,7 +28,6 @@ ENCODER_OF = {'TC_DEC': 'TC_ENC', 'CC_DEC': 'CC_ENC'}
 SATURATED = 31
 CLIENTS = {'desc': CLIENT_DESC, 'load': CLIENT_LOAD, 'cpl': CLIENT_CPL,
            'output': CLIENT_OUT}
-ALL_AVAILABLE = {'cc_dec': True, 'enc': True, 'harq': True}
 
 
 def number(value):
@@ -199,7 +198,7 @@ def build_job(job, rng, memory, inputs, outputs, jobs):
     fields.update(source=0, output=0)
     if harq_en:
         fields.update(harq=0)
-    usable = dsc.admission(dsc.pack(**fields), ALL_AVAILABLE) == 0
+    usable = dsc.admission(dsc.pack(**fields)) == 0
     job.fields = fields
     if job.llr_from is not None:
         check_round_trip(job, job.llr_from)
@@ -271,14 +270,12 @@ def descriptor_bytes(words):
     return b''.join(w.to_bytes(4, 'little') for w in words)
 
 
-def generate(case, name='case', features=None):
+def generate(case, name='case'):
     seed = number(case.get('seed', 1))
     ring_log2 = number(case.get('ring_log2', 8))
     ring = 1 << ring_log2
     desc_base = number(case.get('desc_base', '0x10000000'))
     cpl_base = number(case.get('cpl_base', '0x10100000'))
-    # the build's job types, then whatever the case itself asks for
-    config = {**dsc.DEFAULT_CONFIG, **(features or {}), **case.get('config', {})}
     axi = {'rd_latency': 20, 'wr_latency': 4, 'ar_stall': 0, 'aw_stall': 0,
            'w_stall': 0, 'r_gap': 0, 'b_gap': 0, **case.get('axi', {})}
     jobs = [Job(i, spec) for i, spec in enumerate(case['jobs'])]
@@ -333,7 +330,7 @@ def generate(case, name='case', features=None):
 
     # expected results in ring order
     for job in jobs:
-        check = dsc.admission(job.words, config)
+        check = dsc.admission(job.words)
         client = job.error[0] if job.error else None
         if client == 'desc':
             job.result = bus_error(CLIENT_DESC, job.error[1])
@@ -344,7 +341,7 @@ def generate(case, name='case', features=None):
         else:
             if job.llr_from is not None:
                 convert_llrs(job, memory)
-            job.result = run_job(job.words, memory, config)
+            job.result = run_job(job.words, memory)
             if job.llr_from is not None:
                 check_decoded(job)
             if client == 'output':
@@ -476,19 +473,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('case')
     parser.add_argument('-o', '--output', required=True)
-    parser.add_argument('--features', default='',
-                        help='job types of the build under test, e.g. cc_dec=0,enc=1,harq=1')
     args = parser.parse_args()
-    features = {}
-    for item in filter(None, args.features.split(',')):
-        key, _, value = item.partition('=')
-        if key not in dsc.DEFAULT_CONFIG:
-            parser.error(f'unknown feature {key}')
-        features[key] = value.strip() not in ('0', 'false', 'False')
     with open(args.case) as handle:
         case = json.load(handle)
     name = os.path.splitext(os.path.basename(args.case))[0]
-    text = generate(case, name, features)
+    text = generate(case, name)
     os.makedirs(os.path.dirname(os.path.abspath(args.output)), exist_ok=True)
     with open(args.output, 'w') as handle:
         handle.write(text)

@@ -771,29 +771,6 @@ module wfec_tb_directed
     jobs.push_back(f);
     details.push_back(13);
 
-    // check 15, what this configuration leaves out
-    if (!HAS_HARQ) begin
-      f = base_turbo();
-      f.harq_en = 1'b1;
-      f.harq = 32'h3000_1000;
-      jobs.push_back(f);
-      details.push_back(15);
-    end
-    if (!HAS_CC_DEC) begin
-      jobs.push_back(base_conv(OP_CC_DEC));
-      details.push_back(15);
-    end
-    if (!HAS_ENC) begin
-      jobs.push_back(base_conv(OP_CC_ENC));
-      details.push_back(15);
-      f = base_turbo();
-      f.opcode = OP_TC_ENC;
-      f.max_iter = '0;
-      f.k = 13'd100;
-      f.e = 16'd300;
-      jobs.push_back(f);
-      details.push_back(15);
-    end
 
     setup_rings(6, 32'h0);
     apb.write_ok(REG_CTRL, 32'h1);

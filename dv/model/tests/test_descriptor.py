@@ -5,7 +5,6 @@ from wfec_model import descriptor as dsc
 from wfec_model.job import JobResult, completion_words, ring_slot
 from wfec_model.params import pick_arp
 
-EVERYTHING = {'cc_dec': True, 'enc': True, 'harq': True}
 P0, Q = pick_arp(1664, np.random.default_rng(2))
 P0_128, Q_128 = pick_arp(128, np.random.default_rng(3))
 
@@ -40,61 +39,61 @@ def test_pack_unpack():
 
 def test_accepted():
     assert dsc.admission(tc_dec()) == 0
-    assert dsc.admission(cc_dec(), EVERYTHING) == 0
-    assert dsc.admission(cc_dec(cc_rate=0, g=[0o561, 0o753, 0], e=200),
-                         EVERYTHING) == 0
+    assert dsc.admission(cc_dec()) == 0
+    assert dsc.admission(cc_dec(cc_rate=0, g=[0o561, 0o753, 0], e=200)) == 0
     assert dsc.admission(tc_dec(rv_start=4985)) == 0
     assert dsc.admission(tc_dec(crc_len=1, crc_poly=0x1021)) == 0
+    assert dsc.admission(dsc.pack(opcode=dsc.TC_ENC, k=100, e=10, p0=P0_128,
+                                  q=Q_128)) == 0
+    assert dsc.admission(dsc.pack(opcode=dsc.CC_ENC, k=100, e=10, cc_rate=0,
+                                  g=[1, 3])) == 0
+    assert dsc.admission(tc_dec(harq_en=1, harq=0x4000_0000)) == 0
 
 
-@pytest.mark.parametrize('words,config,check', [
-    (tc_dec(opcode=5), None, 1),
-    (dsc.pack(opcode=7), None, 1),
-    (tc_dec(cc_rate=1), None, 2),
-    (cc_dec(crc_len=1), EVERYTHING, 2),
-    (cc_dec(p0=1), EVERYTHING, 2),
-    (cc_dec(harq_en=1), EVERYTHING, 2),
+@pytest.mark.parametrize('words,check', [
+    (tc_dec(opcode=5), 1),
+    (dsc.pack(opcode=7), 1),
+    (tc_dec(cc_rate=1), 2),
+    (cc_dec(crc_len=1), 2),
+    (cc_dec(p0=1), 2),
+    (cc_dec(harq_en=1), 2),
     (dsc.pack(opcode=dsc.TC_ENC, k=100, e=10, max_iter=1, p0=P0_128,
-              q=Q_128), EVERYTHING, 2),
-    (tc_dec(k=39), None, 3),
-    (tc_dec(k=6145), None, 3),
-    (cc_dec(k=513), EVERYTHING, 3),
-    (tc_dec(e=0), None, 4),
-    (tc_dec(rv_start=4986), None, 5),
-    (cc_dec(rv_start=300), EVERYTHING, 5),
-    (tc_dec(max_iter=0), None, 6),
-    (cc_dec(max_iter=5), EVERYTHING, 6),
-    (tc_dec(crc_len=3), None, 7),
-    (tc_dec(crc_len=0, crc_poly=0), None, 7),
-    (tc_dec(crc_len=1, crc_poly=0x11021), None, 7),
-    (tc_dec(source=0x2000_0004), None, 8),
-    (tc_dec(output=0x3000_0001), None, 8),
-    (tc_dec(harq_en=1, harq=0x4000_0002), EVERYTHING, 8),
-    (tc_dec(harq_first=1), None, 9),
-    (tc_dec(p0=P0 + 1), None, 10),
-    (tc_dec(p0=1665), None, 10),
-    (tc_dec(p0=13), None, 11),
-    (tc_dec(q=[Q[0], Q[1], 1664, Q[3]]), None, 12),
-    (tc_dec(p0=1, q=[0, 3, 2, 1]), None, 13),
-    (cc_dec(g=[0, 0o663, 0o711]), EVERYTHING, 14),
-    (cc_dec(g=[0o557, 0o663, 0]), EVERYTHING, 14),
-    (cc_dec(cc_rate=0, e=200), EVERYTHING, 14),
-    (cc_dec(), None, 15),
-    (dsc.pack(opcode=dsc.TC_ENC, k=100, e=10, p0=P0_128, q=Q_128), None, 15),
-    (dsc.pack(opcode=dsc.CC_ENC, k=100, e=10, cc_rate=0, g=[1, 3]), None, 15),
-    (tc_dec(harq_en=1, harq=0x4000_0000), None, 15),
-    (tc_dec(k=39, e=0, max_iter=0), None, 3),
-    (tc_dec(harq_first=1, p0=2, crc_len=3), None, 7),
+              q=Q_128), 2),
+    (tc_dec(k=39), 3),
+    (tc_dec(k=6145), 3),
+    (cc_dec(k=513), 3),
+    (tc_dec(e=0), 4),
+    (tc_dec(rv_start=4986), 5),
+    (cc_dec(rv_start=300), 5),
+    (tc_dec(max_iter=0), 6),
+    (cc_dec(max_iter=5), 6),
+    (tc_dec(crc_len=3), 7),
+    (tc_dec(crc_len=0, crc_poly=0), 7),
+    (tc_dec(crc_len=1, crc_poly=0x11021), 7),
+    (tc_dec(source=0x2000_0004), 8),
+    (tc_dec(output=0x3000_0001), 8),
+    (tc_dec(harq_en=1, harq=0x4000_0002), 8),
+    (tc_dec(harq_first=1), 9),
+    (tc_dec(p0=P0 + 1), 10),
+    (tc_dec(p0=1665), 10),
+    (tc_dec(p0=13), 11),
+    (tc_dec(q=[Q[0], Q[1], 1664, Q[3]]), 12),
+    (tc_dec(p0=1, q=[0, 3, 2, 1]), 13),
+    (cc_dec(g=[0, 0o663, 0o711]), 14),
+    (cc_dec(g=[0o557, 0o663, 0]), 14),
+    (cc_dec(cc_rate=0, e=200), 14),
+    (tc_dec(k=39, e=0, max_iter=0), 3),
+    (tc_dec(harq_first=1, p0=2, crc_len=3), 7),
 ])
-def test_rejections(words, config, check):
-    assert dsc.admission(words, config) == check
+def test_rejections(words, check):
+    assert dsc.admission(words) == check
 
 
 def test_unchecked_words():
     words = cc_dec()
     words[4] = 0xFFFFFFFF
     words[7] = 0x12345677
-    assert dsc.admission(words, EVERYTHING) == 0
+    assert dsc.admission(words) == 0
     words = tc_dec()
     words[7] = 0xFFFFFFFF
     assert dsc.admission(words) == 0

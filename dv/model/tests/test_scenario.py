@@ -47,8 +47,8 @@ def test_records_and_ring_wrap():
     words = [(int(a, 16), int(b, 16)) for _, a, b, _ in cpl]
     assert [c[0] for c in cpl] == ['0', '1', '0', '1', '0']
     assert [w >> 31 for w, _ in words] == [1, 1, 0, 0, 1]
-    assert [(w >> 12) & 15 for w, _ in words] == [0, 3, 1, 3, 0]
-    assert [d for _, d in words] == [0, 2, 0x31, 15, 0]
+    assert [(w >> 12) & 15 for w, _ in words] == [0, 3, 1, 0, 0]
+    assert [d for _, d in words] == [0, 2, 0x31, 0, 0]
     assert (words[0][0] >> 16) & 3 == 3
     assert (words[4][0] >> 21) & 31 == 2
 

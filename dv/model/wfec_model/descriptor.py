@@ -31,9 +31,6 @@ ASSIGNED = {
     CC_ENC: _COMMON + _CONV,
 }
 
-DEFAULT_CONFIG = {'cc_dec': False, 'enc': False, 'harq': False}
-
-
 class Descriptor(NamedTuple):
     opcode: int
     harq_en: int
@@ -117,8 +114,7 @@ def ncb_of(d):
     return conv_ncb(d.k, d.cc_rate)
 
 
-def admission(words, config=None):
-    config = DEFAULT_CONFIG if config is None else config
+def admission(words):
     d = unpack(words)
     op = d.opcode
     if op > CC_ENC:
@@ -154,9 +150,6 @@ def admission(words, config=None):
         g0, g1, g2 = d.g
         failed.append(g0 == 0 or g1 == 0 or (d.cc_rate and g2 == 0)
                       or (not d.cc_rate and g2 != 0))
-    failed.append((op == CC_DEC and not config['cc_dec'])
-                  or (op in (TC_ENC, CC_ENC) and not config['enc'])
-                  or (op == TC_DEC and d.harq_en and not config['harq']))
 
     for number, bad in enumerate(failed, start=2):
         if bad:

@@ -55,8 +55,8 @@ def ring_slot(count, ring_log2):
     return pointer & ((1 << ring_log2) - 1), 1 - (pointer >> ring_log2)
 
 
-def run_job(words, memory, config=None):
-    check = dsc.admission(words, config)
+def run_job(words, memory):
+    check = dsc.admission(words)
     if check:
         return JobResult(err_code=ERR_ILLEGAL, err_detail=check)
     d = dsc.unpack(words)
