@@ -139,8 +139,7 @@ package wfec_pkg;
     GRP_EXTR     = 4'd4,
     GRP_BOUNDARY = 4'd5,
     GRP_HARD     = 4'd6,
-    GRP_SURVIVOR = 4'd7,
-    GRP_WINDOW   = 4'd8
+    GRP_SURVIVOR = 4'd7
   } ram_group_e;
 
   // error detail for bus errors
