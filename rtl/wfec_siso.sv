@@ -31,12 +31,16 @@ module wfec_siso
   localparam int unsigned POS_W = $clog2(WIN);
   localparam int unsigned WIN_W = $clog2(NWIN_MAX);
   localparam int unsigned DECODERS = 2;
-  localparam int unsigned HALF_STATES = TC_STATES / 2;
+  localparam int unsigned TAG_BITS = $bits(step_tag_t);
   localparam int unsigned STORE_DEPTH = 2 * WIN;
   localparam int unsigned STORE_AW = POS_W + 1;
-  localparam int unsigned STORE_LO_W = HALF_STATES * SM_W + LSA_W + LLR_W;
-  localparam int unsigned STORE_HI_W = HALF_STATES * SM_W;
-  localparam int unsigned TAG_BITS = $bits(step_tag_t);
+  localparam int unsigned STORE_LANE_W = TC_STATES * SM_W + LSA_W + LLR_W;
+  localparam int unsigned STORE_DATA_W = LANES * STORE_LANE_W + TAG_BITS;
+  // seven units of 57 bits and parity make 406 bits, which twelve 32-bit macro columns and
+  // one 22-bit column hold exactly
+  localparam int unsigned STORE_UNITS = 7;
+  localparam int unsigned STORE_UNIT_W = (STORE_DATA_W + STORE_UNITS - 1) / STORE_UNITS;
+  localparam int unsigned STORE_W = STORE_UNITS * STORE_UNIT_W;
   localparam int unsigned BOUND_DEPTH = DECODERS * NWIN_MAX;
   localparam int unsigned BOUND_AW = $clog2(BOUND_DEPTH);
   localparam int unsigned VECTOR_W = TC_STATES * SM_W;
@@ -114,17 +118,14 @@ module wfec_siso
   logic save_valid_r;
   logic [WIN_W-1:0] save_win_r;
 
-  // window stores
+  // window store
   logic store_we;
   logic [STORE_AW-1:0] store_waddr;
-  logic [LANES-1:0][STORE_LO_W-1:0] store_lo_wdata;
-  logic [LANES-1:0][STORE_HI_W-1:0] store_hi_wdata;
-  logic [LANES-1:0][STORE_LO_W-1:0] store_lo_rdata;
-  logic [LANES-1:0][STORE_HI_W-1:0] store_hi_rdata;
-  logic [LANES-1:0] store_lo_rerr;
-  logic [LANES-1:0] store_hi_rerr;
-  logic [TAG_BITS-1:0] store_tag_rdata;
-  logic store_tag_rerr;
+  logic [LANES-1:0][STORE_LANE_W-1:0] store_lane_wdata;
+  logic [STORE_W-1:0] store_wdata;
+  logic [STORE_W-1:0] store_rdata;
+  logic [LANES-1:0][STORE_LANE_W-1:0] store_lane_rdata;
+  logic [STORE_UNITS-1:0] store_rerr;
 
   // boundary metrics
   logic bound_rd_pend_r;
@@ -239,69 +240,32 @@ module wfec_siso
     end
   end
 
-  // window stores, double-buffered by window parity
+  // window store, double-buffered by window parity
   assign store_we = in_valid_r;
   assign store_waddr = {fwd_win_r[0], fwd_pos_r};
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_store
-    assign store_lo_wdata[lane] = {
-      alpha_r[lane][HALF_STATES-1:0], fwd_lsa[lane], in_step_r.par[lane]
-    };
-    assign store_hi_wdata[lane] = alpha_r[lane][TC_STATES-1:HALF_STATES];
-
-    wfec_ram_2p #(
-        .DEPTH (STORE_DEPTH),
-        .UNITS (1),
-        .UNIT_W(STORE_LO_W)
-    ) u_store_lo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_we   (store_we),
-        .i_waddr(store_waddr),
-        .i_wmask(1'b1),
-        .i_wdata(store_lo_wdata[lane]),
-        .i_inject(inject),
-        .i_re   (req_valid),
-        .i_raddr(req_addr),
-        .o_rdata(store_lo_rdata[lane]),
-        .o_rerr (store_lo_rerr[lane])
-    );
-
-    wfec_ram_2p #(
-        .DEPTH (STORE_DEPTH),
-        .UNITS (1),
-        .UNIT_W(STORE_HI_W)
-    ) u_store_hi (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_we   (store_we),
-        .i_waddr(store_waddr),
-        .i_wmask(1'b1),
-        .i_wdata(store_hi_wdata[lane]),
-        .i_inject(inject),
-        .i_re   (req_valid),
-        .i_raddr(req_addr),
-        .o_rdata(store_hi_rdata[lane]),
-        .o_rerr (store_hi_rerr[lane])
-    );
+    assign store_lane_wdata[lane] = {alpha_r[lane], fwd_lsa[lane], in_step_r.par[lane]};
   end
+
+  assign store_wdata = STORE_W'({in_tag_r, store_lane_wdata});
 
   wfec_ram_2p #(
       .DEPTH (STORE_DEPTH),
-      .UNITS (1),
-      .UNIT_W(TAG_BITS)
-  ) u_store_tag (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (store_we),
-      .i_waddr(store_waddr),
-      .i_wmask(1'b1),
-      .i_wdata(in_tag_r),
+      .UNITS (STORE_UNITS),
+      .UNIT_W(STORE_UNIT_W)
+  ) u_store (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_we    (store_we),
+      .i_waddr (store_waddr),
+      .i_wmask ({STORE_UNITS{1'b1}}),
+      .i_wdata (store_wdata),
       .i_inject(inject),
-      .i_re   (req_valid),
-      .i_raddr(req_addr),
-      .o_rdata(store_tag_rdata),
-      .o_rerr (store_tag_rerr)
+      .i_re    (req_valid),
+      .i_raddr (req_addr),
+      .o_rdata (store_rdata),
+      .o_rerr  (store_rerr)
   );
 
   // window hand-over
@@ -354,17 +318,16 @@ module wfec_siso
 
   assign d_valid = rd_valid_r[READ_STAGES-1];
   assign d_first = rd_first_r[READ_STAGES-1];
-  assign d_last  = rd_last_r[READ_STAGES-1];
-  assign d_win   = rd_win_r[READ_STAGES-1];
-  assign d_tag   = step_tag_t'(store_tag_rdata);
+  assign d_last = rd_last_r[READ_STAGES-1];
+  assign d_win = rd_win_r[READ_STAGES-1];
+  assign store_lane_rdata = store_rdata[LANES*STORE_LANE_W-1:0];
+  assign d_tag = step_tag_t'(store_rdata[LANES*STORE_LANE_W+:TAG_BITS]);
 
   // backward recursion
   for (genvar lane = 0; lane < LANES; lane++) begin : g_bwd
-    assign d_alpha[lane] = {
-      store_hi_rdata[lane], store_lo_rdata[lane][STORE_LO_W-1-:HALF_STATES*SM_W]
-    };
-    assign d_lsa[lane] = store_lo_rdata[lane][LLR_W+:LSA_W];
-    assign d_lp[lane] = store_lo_rdata[lane][LLR_W-1:0];
+    assign d_alpha[lane] = store_lane_rdata[lane][LSA_W+LLR_W+:VECTOR_W];
+    assign d_lsa[lane] = store_lane_rdata[lane][LLR_W+:LSA_W];
+    assign d_lp[lane] = store_lane_rdata[lane][LLR_W-1:0];
     assign beta_cur[lane] = d_first ? beta_init_r[d_win[0]][lane] : beta_r[lane];
 
     wfec_siso_acs #(
@@ -511,8 +474,7 @@ module wfec_siso
     if (!i_rst_n || i_flush) begin
       parity_err_r <= 1'b0;
     end else begin
-      parity_err_r <= (d_valid && (|store_lo_rerr || |store_hi_rerr || store_tag_rerr)) ||
-          (bound_rv_r[READ_STAGES-1] && |bound_rerr);
+      parity_err_r <= (d_valid && |store_rerr) || (bound_rv_r[READ_STAGES-1] && |bound_rerr);
     end
   end
 
@@ -531,6 +493,9 @@ module wfec_siso
       inject_held_r <= 1'b1;
     end
   end
+
+  logic unused_store_pad;
+  assign unused_store_pad = ^(store_rdata >> STORE_DATA_W);
 
 `ifndef SYNTHESIS
   localparam logic signed [SM_W-1:0] SPREAD_LIMIT = SM_W'(SPREAD_MAX);

@@ -21,6 +21,7 @@ NO_FLUSH = -1
 INJECT_NONE = 0
 INJECT_STORE = 1
 INJECT_BOUND = 2
+INJECT_STORE_LATE = 3
 
 
 def draw_inputs(rng, m, kind):
@@ -68,7 +69,8 @@ class Writer:
             sys_, par, apri = draw_inputs(self.rng, m, kind)
             if h == 0:
                 apri[:] = 0
-            expect_perr = inject == INJECT_STORE or (perr_next[dec] and not first)
+            expect_perr = (inject in (INJECT_STORE, INJECT_STORE_LATE)
+                           or (perr_next[dec] and not first))
             perr_next[dec] = False
             extr, hard, new_state = siso_half_iteration(
                 sys_, par, apri, m, states[dec], first)
@@ -124,6 +126,11 @@ def main():
     # parity injection in a window store and in the boundary RAM
     out.job(64, [full, ("random", 0, NO_FLUSH, INJECT_STORE), full])
     out.job(416, [("random", 0, NO_FLUSH, INJECT_BOUND), full, full, full])
+
+    # the upper half of the window store, with bubbles, in the last half-iteration of a job,
+    # then a fresh job
+    out.job(68, [full, full, ("random", 1, NO_FLUSH, INJECT_STORE_LATE)])
+    out.job(68, [full, full, full])
 
     out.save(args.out)
     print(f"{out.count} half-iterations written to {args.out}")

@@ -6,6 +6,13 @@ module tb_wfec_siso;
   localparam int unsigned INJECT_DELAY = 4;
   localparam int unsigned TIMEOUT = 4000;
   localparam int INJECT_STORE_STEP = 10;
+  localparam int INJECT_STORE_LATE_STEP = 40;
+
+  // inject field of a half-iteration
+  localparam int INJECT_NONE = 0;
+  localparam int INJECT_STORE = 1;
+  localparam int INJECT_BOUND = 2;
+  localparam int INJECT_STORE_LATE = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -71,6 +78,8 @@ module tb_wfec_siso;
   int outputs;
   int perr_count;
   int taken_count;
+  int taken_store;
+  int taken_bound;
   int done_count;
   longint cycle = 0;
   longint first_step_cycle;
@@ -142,6 +151,9 @@ module tb_wfec_siso;
         taken_count++;
         if (inject_group != GRP_BOUNDARY) fail("inject taken while not armed");
       end
+      // which RAM of the group stored the inverted parity
+      if (u_dut.u_store.i_inject && u_dut.u_store.i_we) taken_store++;
+      if (u_dut.u_bound.i_inject && u_dut.u_bound.i_we) taken_bound++;
     end
   end
 
@@ -213,6 +225,8 @@ module tb_wfec_siso;
     outputs = 0;
     perr_count = 0;
     taken_count = 0;
+    taken_store = 0;
+    taken_bound = 0;
     done_count = 0;
     active = 1'b1;
 
@@ -237,7 +251,8 @@ module tb_wfec_siso;
         step_valid <= 1'b0;
       end else begin
         drive_step(t);
-        if (inject == 1 && t == INJECT_STORE_STEP) arm_requests++;
+        if (inject == INJECT_STORE && t == INJECT_STORE_STEP) arm_requests++;
+        if (inject == INJECT_STORE_LATE && t == INJECT_STORE_LATE_STEP) arm_requests++;
         t++;
       end
       @(posedge clk);
@@ -255,7 +270,7 @@ module tb_wfec_siso;
       return;
     end
 
-    if (inject == 2) begin
+    if (inject == INJECT_BOUND) begin
       repeat (INJECT_DELAY) @(posedge clk);
       arm_requests++;
     end
@@ -279,12 +294,24 @@ module tb_wfec_siso;
         fail($sformatf("done %0d cycles after the first step, limit %0d", latency, m + DONE_SLACK));
       end
     end
-    if (inject != 0 && taken_count != 1) fail($sformatf("inject taken %0d times", taken_count));
-    if (inject == 0 && taken_count != 0) fail("inject taken while not armed");
-    if ((perr_count != 0) != (expect_perr != 0)) begin
-      fail($sformatf(
-           "parity error pulses %0d, expected %0s", perr_count, expect_perr != 0 ? "some" : "none"
-           ));
+    if (inject != INJECT_NONE && taken_count != 1) begin
+      fail($sformatf("inject taken %0d times", taken_count));
+    end
+    if (inject == INJECT_NONE && taken_count != 0) fail("inject taken while not armed");
+    if (inject == INJECT_BOUND && (taken_bound != 1 || taken_store != 0)) begin
+      fail($sformatf("boundary inject landed %0d times there, %0d times in the window store",
+                     taken_bound, taken_store));
+    end
+    if ((inject == INJECT_STORE || inject == INJECT_STORE_LATE) &&
+        (taken_store != 1 || taken_bound != 0)) begin
+      fail($sformatf("store inject landed %0d times there, %0d times in the boundary RAM",
+                     taken_store, taken_bound));
+    end
+    if (inject == INJECT_NONE && (taken_store != 0 || taken_bound != 0)) begin
+      fail("inverted parity written while not armed");
+    end
+    if (perr_count != expect_perr) begin
+      fail($sformatf("%0d parity error pulses, expected %0d", perr_count, expect_perr));
     end
     half_iterations++;
   endtask
