@@ -90,6 +90,7 @@ LLR SYS, P1, P2   wfec_llr_buf  192 x (32 entries x (6 + parity)), per  1
                                 half
 extrinsic         wfec_iter     1,536 x (4 banks x (7 + parity))        1R1W
 hard decisions    wfec_iter     three of 192 x (8 x (4 + parity))       1
+MAP window store  wfec_siso     64 x (13 units x (31 + parity))         1R1W
 boundary metrics  wfec_siso     96 x (4 lanes x 8 states x 10 bits)     1
 survivors         wfec_vit      2,048 x (64 + parity)                   1
 ================  ============  ======================================  =====
@@ -121,13 +122,30 @@ through the processor, and the results go back through the inverse crossbar
 to the positions that were read.
 
 Each processor takes one trellis step a cycle with 32-step windows. The forward
-recursion runs through the segment while the window stores keep what the
+recursion runs through the segment while the window store keeps what the
 backward pass needs. The backward pass of window w runs while the forward pass
-of window w + 1 fills the other store. Backward metrics start each window from
-the value that the same decoder left at that boundary in its previous
-half-iteration. The segment-crossing vectors are read late in a half-iteration
-but written early in it, so they are held in registers and copied at the end of
-the half-iteration.
+of window w + 1 fills the other half of the store. Backward metrics start each
+window from the value that the same decoder left at that boundary in its
+previous half-iteration. The segment-crossing vectors are read late in a
+half-iteration but written early in it, so they are held in registers and
+copied at the end of the half-iteration.
+
+The four processors share one window store of 64 words, written at the forward
+step and read at the backward step. A word holds, for every lane, the eight
+forward metrics, the sum of systematic and a-priori LLR and the parity LLR
+(94 bits), followed by the 19-bit step tag. The 395 bits are padded to 13 write
+units of 31 bits, so a unit and its parity bit fill one 32-bit macro column and
+the 416-bit word fills 13 columns. Every write stores the whole word, so the
+store needs no bit mask.
+
+The window store and the boundary RAM form parity group 5. An injection armed
+before a half-iteration lands in the window store, because the first forward
+step writes it before any boundary vector is written, and the corrupted word is
+read by the backward pass of the same half-iteration. The boundary RAM takes the
+injection only when its write comes first, that is when the injection is armed
+during a pause of the forward steps or after the last forward step of a
+half-iteration, before the last window start value is written. In a cycle that
+writes both RAMs, both take it.
 
 The CRC of half-iteration h is formed during half-iteration h + 1 from the
 hard-decision buffer that h wrote. Four partial remainders, one per segment,

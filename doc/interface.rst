@@ -183,7 +183,7 @@ group   RAMs
 2       LLR parity 1, both halves
 3       LLR parity 2, both halves
 4       extrinsic
-5       boundary metrics
+5       boundary metrics and MAP window stores
 6       hard decisions
 7       Viterbi survivors
 ======  ==================================

@@ -36,10 +36,9 @@ module wfec_siso
   localparam int unsigned STORE_AW = POS_W + 1;
   localparam int unsigned STORE_LANE_W = TC_STATES * SM_W + LSA_W + LLR_W;
   localparam int unsigned STORE_DATA_W = LANES * STORE_LANE_W + TAG_BITS;
-  // seven units of 57 bits and parity make 406 bits, which twelve 32-bit macro columns and
-  // one 22-bit column hold exactly
-  localparam int unsigned STORE_UNITS = 7;
-  localparam int unsigned STORE_UNIT_W = (STORE_DATA_W + STORE_UNITS - 1) / STORE_UNITS;
+  // a unit and its parity bit fill one 32-bit macro column
+  localparam int unsigned STORE_UNIT_W = 31;
+  localparam int unsigned STORE_UNITS = (STORE_DATA_W + STORE_UNIT_W - 1) / STORE_UNIT_W;
   localparam int unsigned STORE_W = STORE_UNITS * STORE_UNIT_W;
   localparam int unsigned BOUND_DEPTH = DECODERS * NWIN_MAX;
   localparam int unsigned BOUND_AW = $clog2(BOUND_DEPTH);

@@ -10,11 +10,13 @@ cd "${root}"
 
 python3 dv/unit/siso/gen_vectors.py --seed "${seed}" --out "${build}/vectors.txt"
 
+# the package, the RAM wrappers and the SISO files, in file-list order
+mapfile -t sources < <(grep -E '^rtl/wfec_(pkg|ram_[a-z0-9_]+|siso[a-z0-9_]*)\.sv$' rtl/wfec.f)
+
 verilator --binary --timing --assert -j 2 \
   -Wno-fatal -Wno-UNUSEDPARAM \
   --Mdir "${build}/obj" --top-module tb_wfec_siso -o tb_wfec_siso \
-  rtl/wfec_pkg.sv rtl/wfec_ram_sp.sv rtl/wfec_ram_2p.sv \
-  rtl/wfec_siso_acs.sv rtl/wfec_siso_extr.sv rtl/wfec_siso.sv \
+  "${sources[@]}" \
   dv/unit/siso/tb_wfec_siso.sv
 
 "${build}/obj/tb_wfec_siso" +vectors="${build}/vectors.txt"
