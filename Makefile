@@ -89,16 +89,18 @@ mutants-draw:
 	$(PYTHON) dv/mutants/mutants.py draw
 
 # the wrappers against their own model, with flop arrays and with the PDK's SRAM models
+# The 64x22 model defines FUNCTIONAL itself and sets a timescale, so both are given on the command line.
 ram-map:
 	@mkdir -p $(BUILD)/ram_map
 	@for body in flops macros; do \
 	  defines="+define+FUNCTIONAL"; [ $$body = macros ] && defines="$$defines +define+WFEC_SRAM_MACROS"; \
-	  verilator --binary --timing --assert -Wall -j $(JOBS) $$defines $(wildcard rtl/lint/*.vlt) \
+	  verilator --binary --timing --assert -Wall -Wno-DEFOVERRIDE --timescale 1ns/1ps -j $(JOBS) $$defines $(wildcard rtl/lint/*.vlt) \
 	    -Mdir $(BUILD)/ram_map/$$body --top-module wfec_ram_map_tb -o sim \
 	    -y $(SRAM_VERILOG) +libext+.v \
 	    $(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	    $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
-	    rtl/wfec_ram_sp.sv rtl/wfec_ram_2p.sv \
+	    $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_ideal.v \
+	    rtl/wfec_ram_tile.sv rtl/wfec_ram_sp.sv rtl/wfec_ram_2p.sv \
 	    syn/ram_map/wfec_ram_map_check.sv syn/ram_map/wfec_ram_map_tb.sv \
 	    > $(BUILD)/ram_map/$$body.log 2>&1 || { cat $(BUILD)/ram_map/$$body.log; exit 1; }; \
 	  $(BUILD)/ram_map/$$body/sim > $(BUILD)/ram_map/$$body.run 2>&1; status=$$?; \

@@ -1,4 +1,5 @@
 rtl/wfec_pkg.sv
+rtl/wfec_ram_tile.sv
 rtl/wfec_ram_sp.sv
 rtl/wfec_ram_2p.sv
 rtl/wfec_fifo.sv

@@ -1,8 +1,9 @@
 module wfec_ram_2p #(
-    parameter int unsigned DEPTH  = 256,
-    parameter int unsigned UNITS  = 1,
-    parameter int unsigned UNIT_W = 8,
-    parameter int unsigned AW     = $clog2(DEPTH)
+    parameter int unsigned DEPTH       = 256,
+    parameter int unsigned UNITS       = 1,
+    parameter int unsigned UNIT_W      = 8,
+    parameter bit          WRITE_WHOLE = 1'b0,
+    parameter int unsigned AW          = $clog2(DEPTH)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,208 +21,61 @@ module wfec_ram_2p #(
 );
 
   localparam int unsigned EW = UNIT_W + 1;
-  localparam int unsigned WW = UNITS * EW;
 
 `ifdef WFEC_SRAM_MACROS
   // arrays above this size go to SRAM macros
   localparam int unsigned FLOP_BITS_MAX = 4096;
-  localparam bit USE_MACRO = DEPTH * WW > FLOP_BITS_MAX;
+  localparam bit USE_MACRO = DEPTH * UNITS * EW > FLOP_BITS_MAX;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  // IHP SG13G2 2P macros with bit mask and BIST
-  // verilog_format: off
-  localparam int unsigned MACROS = 8;
-  localparam int unsigned MACRO_WORDS[MACROS] = '{
-         256,    256,    256,    512,    512,    512,   1024,   1024
-  };
-  localparam int unsigned MACRO_BITS[MACROS] = '{
-           8,     16,     32,      8,     16,     32,     16,     32
-  };
-  // um2, from the datasheets
-  localparam int unsigned MACRO_AREA[MACROS] = '{
-       38148,  57521,  96267,  57397,  88482, 150650, 155154, 264167
-  };
-  // verilog_format: on
+  logic [UNITS-1:0]         unit_we;
+  logic [UNITS-1:0][EW-1:0] word;
+  logic [UNITS-1:0][EW-1:0] flop_q;
 
-  // smallest total macro area that holds DEPTH x WW
-  function automatic int unsigned pick_macro();
-    int unsigned best = 0;
-    longint unsigned best_area = '1;
-    for (int i = 0; i < MACROS; i++) begin
-      int unsigned rows = (DEPTH + MACRO_WORDS[i] - 1) / MACRO_WORDS[i];
-      int unsigned cols = (WW + MACRO_BITS[i] - 1) / MACRO_BITS[i];
-      longint unsigned area = 64'(rows) * 64'(cols) * 64'(MACRO_AREA[i]);
-      if (area < best_area) begin
-        best = i;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  logic [UNITS-1:0][EW-1:0] wword;
-  logic [UNITS-1:0][EW-1:0] array_q;
-  logic [UNITS-1:0][EW-1:0] out_r;
-
-  // one parity bit per write unit
-  always_comb begin
-    for (int u = 0; u < UNITS; u++) begin
-      wword[u] = {(^i_wdata[u*UNIT_W+:UNIT_W]) ^ i_inject, i_wdata[u*UNIT_W+:UNIT_W]};
-    end
-  end
+  // WRITE_WHOLE admits macros without bit mask, for an instance that writes every unit
+  wfec_ram_tile #(
+      .DEPTH      (DEPTH),
+      .UNITS      (UNITS),
+      .UNIT_W     (UNIT_W),
+      .PORTS      (2),
+      .MACRO      (USE_MACRO),
+      .WRITE_WHOLE(WRITE_WHOLE)
+  ) u_tile (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_we     (i_we),
+      .i_waddr  (i_waddr),
+      .i_wmask  (i_wmask),
+      .i_wdata  (i_wdata),
+      .i_inject (i_inject),
+      .i_re     (i_re),
+      .i_raddr  (i_raddr),
+      .o_rdata  (o_rdata),
+      .o_rerr   (o_rerr),
+      .o_unit_we(unit_we),
+      .o_word   (word),
+      .i_flop_q (flop_q)
+  );
 
   if (USE_MACRO) begin : g_macro
-    localparam int unsigned PICK = pick_macro();
-    localparam int unsigned MD = MACRO_WORDS[PICK];
-    localparam int unsigned MW = MACRO_BITS[PICK];
-    localparam int unsigned MAW = $clog2(MD);
-    localparam int unsigned ROWS = (DEPTH + MD - 1) / MD;
-    localparam int unsigned COLS = (WW + MW - 1) / MW;
-    localparam int unsigned RW = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int unsigned XW = (ROWS > 1) ? MAW + RW : MAW;
-
-    logic [     XW-1:0] waddr_wide;
-    logic [     XW-1:0] raddr_wide;
-    logic [    MAW-1:0] macro_waddr;
-    logic [    MAW-1:0] macro_raddr;
-    logic [     RW-1:0] wrow;
-    logic [     RW-1:0] rrow;
-    logic [     RW-1:0] rrow_r;
-    logic [COLS*MW-1:0] din;
-    logic [COLS*MW-1:0] bmask;
-    logic [COLS*MW-1:0] dout        [ROWS];
-
-    // tile addresses and rows, zero-extended below one macro depth
-    assign waddr_wide  = XW'(i_waddr);
-    assign raddr_wide  = XW'(i_raddr);
-    assign macro_waddr = waddr_wide[MAW-1:0];
-    assign macro_raddr = raddr_wide[MAW-1:0];
-    if (ROWS > 1) begin : g_rows
-      assign wrow = waddr_wide[MAW+:RW];
-      assign rrow = raddr_wide[MAW+:RW];
-    end else begin : g_one_row
-      assign wrow = '0;
-      assign rrow = '0;
-    end
-
-    // padded data and bit mask
-    always_comb begin
-      din   = '0;
-      bmask = '0;
-      for (int u = 0; u < UNITS; u++) begin
-        din[u*EW+:EW]   = wword[u];
-        bmask[u*EW+:EW] = {EW{i_wmask[u]}};
-      end
-    end
-
-    // the macro holds its output between reads, so the row of the last read is kept to match
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        rrow_r <= rrow;
-      end
-    end
-
-    // port A writes, port B reads
-    for (genvar r = 0; r < ROWS; r++) begin : g_row
-      logic wmen;
-      logic rmen;
-      assign wmen = i_we && (wrow == RW'(r));
-      assign rmen = i_re && (rrow == RW'(r));
-
-      for (genvar c = 0; c < COLS; c++) begin : g_col
-        logic [MW-1:0] unused_dout;
-        `define WFEC_SRAM_2P(NAME) \
-        begin : g_sram \
-          NAME u_sram ( \
-              .A_CLK(i_clk), \
-              .A_MEN(wmen), \
-              .A_WEN(1'b1), \
-              .A_REN(1'b0), \
-              .A_ADDR(macro_waddr), \
-              .A_DIN(din[c*MW+:MW]), \
-              .A_BM(bmask[c*MW+:MW]), \
-              .A_DLY(1'b1), \
-              .A_DOUT(unused_dout), \
-              .A_BIST_CLK(1'b0), \
-              .A_BIST_EN(1'b0), \
-              .A_BIST_MEN(1'b0), \
-              .A_BIST_WEN(1'b0), \
-              .A_BIST_REN(1'b0), \
-              .A_BIST_ADDR({MAW{1'b0}}), \
-              .A_BIST_DIN({MW{1'b0}}), \
-              .A_BIST_BM({MW{1'b0}}), \
-              .B_CLK(i_clk), \
-              .B_MEN(rmen), \
-              .B_WEN(1'b0), \
-              .B_REN(1'b1), \
-              .B_ADDR(macro_raddr), \
-              .B_DIN({MW{1'b0}}), \
-              .B_BM({MW{1'b0}}), \
-              .B_DLY(1'b1), \
-              .B_DOUT(dout[r][c*MW+:MW]), \
-              .B_BIST_CLK(1'b0), \
-              .B_BIST_EN(1'b0), \
-              .B_BIST_MEN(1'b0), \
-              .B_BIST_WEN(1'b0), \
-              .B_BIST_REN(1'b0), \
-              .B_BIST_ADDR({MAW{1'b0}}), \
-              .B_BIST_DIN({MW{1'b0}}), \
-              .B_BIST_BM({MW{1'b0}}) \
-          ); \
-        end
-        case (PICK)
-          0: `WFEC_SRAM_2P(RM_IHPSG13_2P_256x8_c2_bm_bist)
-          1: `WFEC_SRAM_2P(RM_IHPSG13_2P_256x16_c2_bm_bist)
-          2: `WFEC_SRAM_2P(RM_IHPSG13_2P_256x32_c2_bm_bist)
-          3: `WFEC_SRAM_2P(RM_IHPSG13_2P_512x8_c2_bm_bist)
-          4: `WFEC_SRAM_2P(RM_IHPSG13_2P_512x16_c2_bm_bist)
-          5: `WFEC_SRAM_2P(RM_IHPSG13_2P_512x32_c2_bm_bist)
-          6: `WFEC_SRAM_2P(RM_IHPSG13_2P_1024x16_c2_bm_bist)
-          default:
-          `WFEC_SRAM_2P(RM_IHPSG13_2P_1024x32_c2_bm_bist)
-        endcase
-        `undef WFEC_SRAM_2P
-      end
-    end
-
-    assign array_q = dout[rrow_r][WW-1:0];
-
+    logic unused_write;
+    assign unused_write = ^{unit_we, word};
+    assign flop_q = '0;
   end else begin : g_flops
     logic [UNITS-1:0][EW-1:0] mem[DEPTH];
 
     always_ff @(posedge i_clk) begin
-      if (i_we) begin
-        for (int u = 0; u < UNITS; u++) begin
-          if (i_wmask[u]) begin
-            mem[i_waddr][u] <= wword[u];
-          end
+      for (int u = 0; u < UNITS; u++) begin
+        if (unit_we[u]) begin
+          mem[i_waddr][u] <= word[u];
         end
       end
       if (i_re) begin
-        array_q <= mem[i_raddr];
+        flop_q <= mem[i_raddr];
       end
     end
   end
-
-  // output register, as behind a macro
-  always_ff @(posedge i_clk) begin
-    out_r <= array_q;
-  end
-
-  always_comb begin
-    for (int u = 0; u < UNITS; u++) begin
-      o_rdata[u*UNIT_W+:UNIT_W] = out_r[u][UNIT_W-1:0];
-      o_rerr[u] = ^out_r[u];
-    end
-  end
-
-`ifndef SYNTHESIS
-  // the macro leaves a read of the address being written undefined
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_re && i_we && i_raddr == i_waddr));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_re |-> 32'(i_raddr) < DEPTH);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |-> 32'(i_waddr) < DEPTH);
-`endif
 
 endmodule

@@ -48,7 +48,9 @@ SRAM_MACROS = \
   RM_IHPSG13_2P_512x16_c2_bm_bist \
   RM_IHPSG13_2P_512x32_c2_bm_bist \
   RM_IHPSG13_2P_1024x16_c2_bm_bist \
-  RM_IHPSG13_2P_1024x32_c2_bm_bist
+  RM_IHPSG13_2P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_64x32_c2 \
+  RM_IHPSG13_2P_64x22_c2
 
 export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
