@@ -3,9 +3,13 @@ rtl/wfec_ram_tile.sv
 rtl/wfec_ram_sp.sv
 rtl/wfec_ram_2p.sv
 rtl/wfec_fifo.sv
+rtl/wfec_fifo_ram.sv
 rtl/wfec_dma_split.sv
 rtl/wfec_dma_rdc.sv
 rtl/wfec_dma_wrc.sv
+rtl/wfec_dma_arb.sv
+rtl/wfec_dma_rd.sv
+rtl/wfec_dma_wr.sv
 rtl/wfec_dma.sv
 rtl/wfec_ctrl_fetch.sv
 rtl/wfec_ctrl_admit.sv

@@ -57,13 +57,11 @@ module wfec_dma_rdc
   logic split_busy;
   logic data_empty;
   logic data_full;
-  logic tag_empty;
-  logic tag_full;
   logic [CW-1:0] data_count;
-  logic [CW-1:0] tag_count;
   logic [AXI_DW-1:0] rx_word;
   logic [TAG_BITS-1:0] rx_tag;
   logic [TAG_BITS-1:0] beat_tag;
+  logic beat_parity;
 
   // byte to sign-extended 6-bit llr, -32 read as -31
   function automatic logic [AXI_DW-1:0] unpack_llr(input logic [AXI_DW-1:0] bytes);
@@ -104,43 +102,28 @@ module wfec_dma_rdc
   assign rx_word = raw_r ? i_rx_data : unpack_llr(i_rx_data);
   assign rx_tag = {i_rx_last, i_rx_resp};
 
-  // data and tag kept apart to hold each array within 4,096 bits
-  wfec_fifo #(
-      .WIDTH(AXI_DW),
+  wfec_fifo_ram #(
+      .WIDTH(AXI_DW + TAG_BITS),
       .DEPTH(DEPTH)
   ) u_data (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(flush),
-      .i_push (push),
-      .i_wdata(rx_word),
-      .i_pop  (pop),
-      .o_rdata(o_beat.data),
-      .o_empty(data_empty),
-      .o_full (data_full),
-      .o_count(data_count)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (flush),
+      .i_push  (push),
+      .i_wdata ({rx_tag, rx_word}),
+      .i_inject(1'b0),
+      .i_pop   (pop),
+      .o_rdata ({beat_tag, o_beat.data}),
+      .o_rerr  (beat_parity),
+      .o_empty (data_empty),
+      .o_full  (data_full),
+      .o_count (data_count)
   );
 
-  wfec_fifo #(
-      .WIDTH(TAG_BITS),
-      .DEPTH(DEPTH)
-  ) u_tag (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(flush),
-      .i_push (push),
-      .i_wdata(rx_tag),
-      .i_pop  (pop),
-      .o_rdata(beat_tag),
-      .o_empty(tag_empty),
-      .o_full (tag_full),
-      .o_count(tag_count)
-  );
-
-  // deliver
+  // deliver, a parity error is an error beat with the response it was stored with
   assign o_beat_valid = !data_empty && !flushing_r;
   assign o_beat.last = beat_tag[2];
-  assign o_beat.err = beat_tag[1];
+  assign o_beat.err = beat_tag[1] || beat_parity;
   assign o_beat.resp = beat_tag[1:0];
   assign pop = o_beat_valid && i_beat_ready;
 
@@ -165,6 +148,9 @@ module wfec_dma_rdc
     if (i_rx_valid && i_rx_resp[1] && !err_r) begin
       err_nxt  = 1'b1;
       resp_nxt = i_rx_resp;
+    end else if (pop && beat_parity && !err_r) begin
+      err_nxt  = 1'b1;
+      resp_nxt = beat_tag[1:0];
     end
 
     if (accept) begin
@@ -218,11 +204,9 @@ module wfec_dma_rdc
 
 `ifndef SYNTHESIS
   // no beat to a client without room
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !data_full && !tag_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !data_full);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !flushing_r |-> data_count <= credit_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(credit_r) <= DEPTH);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   data_count == tag_count && data_empty == tag_empty);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_valid |-> active_r || flushing_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_end |-> i_rx_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_end |-> bursts_r != '0);
