@@ -100,8 +100,9 @@ ram-map:
 	    $(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	    $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
 	    $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_ideal.v \
-	    rtl/wfec_ram_tile.sv rtl/wfec_ram_sp.sv rtl/wfec_ram_2p.sv \
-	    syn/ram_map/wfec_ram_map_check.sv syn/ram_map/wfec_ram_map_tb.sv \
+	    rtl/wfec_ram_tile.sv rtl/wfec_ram_sp.sv rtl/wfec_ram_2p.sv rtl/wfec_fifo_ram.sv \
+	    syn/ram_map/wfec_ram_map_check.sv syn/ram_map/wfec_ram_map_fifo.sv \
+	    syn/ram_map/wfec_ram_map_tb.sv \
 	    > $(BUILD)/ram_map/$$body.log 2>&1 || { cat $(BUILD)/ram_map/$$body.log; exit 1; }; \
 	  $(BUILD)/ram_map/$$body/sim > $(BUILD)/ram_map/$$body.run 2>&1; status=$$?; \
 	  grep -v '^- ' $(BUILD)/ram_map/$$body.run; \

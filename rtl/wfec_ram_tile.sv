@@ -235,6 +235,8 @@ module wfec_ram_tile #(
               .B_DLY(1'b1), \
               .B_DOUT(dout[r][c*MW+:MW]) \
           ); \
+          logic unused_bmask; \
+          assign unused_bmask = ^bmask[c*MW+:MW]; \
         end
 
         case (PICK)

@@ -1,9 +1,12 @@
 module wfec_ram_map_check #(
-    parameter int unsigned DEPTH  = 256,
-    parameter int unsigned UNITS  = 1,
-    parameter int unsigned UNIT_W = 8,
-    parameter int unsigned SEED   = 1,
-    parameter int unsigned CYCLES = 4000
+    parameter int unsigned DEPTH       = 256,
+    parameter int unsigned UNITS       = 1,
+    parameter int unsigned UNIT_W      = 8,
+    parameter bit          WRITE_WHOLE = 1'b0,
+    parameter int unsigned SEED        = 1,
+    parameter int unsigned CYCLES      = 4000,
+    // macro depth the dual-port selection must reach, 0 for any
+    parameter int unsigned TP_WORDS    = 0
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -55,9 +58,10 @@ module wfec_ram_map_check #(
   logic [UNITS-1:0] tp_rerr;
 
   wfec_ram_2p #(
-      .DEPTH (DEPTH),
-      .UNITS (UNITS),
-      .UNIT_W(UNIT_W)
+      .DEPTH      (DEPTH),
+      .UNITS      (UNITS),
+      .UNIT_W     (UNIT_W),
+      .WRITE_WHOLE(WRITE_WHOLE)
   ) u_2p (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -148,6 +152,21 @@ module wfec_ram_map_check #(
     end
   endtask
 
+  if (TP_WORDS != 0) begin : g_pick_check
+`ifdef WFEC_SRAM_MACROS
+    initial begin
+      wait (i_rst_n);
+      @(negedge i_clk);
+      o_checks++;
+      if (u_2p.u_tile.g_macro.MD != TP_WORDS) begin
+        $display("wfec_ram_2p %0dx%0dx%0d: %0d-word macros, expected %0d", DEPTH, UNITS, UNIT_W,
+                 u_2p.u_tile.g_macro.MD, TP_WORDS);
+        o_errors++;
+      end
+    end
+`endif
+  end
+
   initial begin
     void'($urandom(SEED));
     o_done = 1'b0;
@@ -199,7 +218,7 @@ module wfec_ram_map_check #(
       // dual port: independent write and read, never to one address
       tp_we = (n < CYCLES) && ($urandom_range(2) != 0);
       tp_waddr = ($urandom_range(1) == 1) ? AW'($urandom_range(DEPTH - 1)) : random_addr();
-      tp_wmask = random_mask();
+      tp_wmask = WRITE_WHOLE ? '1 : random_mask();
       tp_wdata = random_data();
       tp_inject = $urandom_range(15) == 0;
       tp_re = (n < CYCLES) && ($urandom_range(2) != 0);
