@@ -123,7 +123,7 @@ def main():
     out.job(64, [full, ("random", 1, 3, INJECT_NONE)])
     out.job(416, [full, full, full])
 
-    # parity injection in a window store and in the boundary RAM
+    # parity injection in the window store and in the boundary RAM
     out.job(64, [full, ("random", 0, NO_FLUSH, INJECT_STORE), full])
     out.job(416, [("random", 0, NO_FLUSH, INJECT_BOUND), full, full, full])
 
