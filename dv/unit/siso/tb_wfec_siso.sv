@@ -299,13 +299,19 @@ module tb_wfec_siso;
     end
     if (inject == INJECT_NONE && taken_count != 0) fail("inject taken while not armed");
     if (inject == INJECT_BOUND && (taken_bound != 1 || taken_store != 0)) begin
-      fail($sformatf("boundary inject landed %0d times there, %0d times in the window store",
-                     taken_bound, taken_store));
+      fail($sformatf(
+           "boundary inject landed %0d times there, %0d times in the window store",
+           taken_bound,
+           taken_store
+           ));
     end
     if ((inject == INJECT_STORE || inject == INJECT_STORE_LATE) &&
         (taken_store != 1 || taken_bound != 0)) begin
-      fail($sformatf("store inject landed %0d times there, %0d times in the boundary RAM",
-                     taken_store, taken_bound));
+      fail($sformatf(
+           "store inject landed %0d times there, %0d times in the boundary RAM",
+           taken_store,
+           taken_bound
+           ));
     end
     if (inject == INJECT_NONE && (taken_store != 0 || taken_bound != 0)) begin
       fail("inverted parity written while not armed");
