@@ -44,7 +44,8 @@ unit               contents
                    sequencing over two buffer halves, watchdog, abort, error
                    classification, completion writes, interrupt
 ``wfec_dma``       AXI4 master with six clients, burst splitting, LLR
-                   unpacking, response capture
+                   unpacking, response capture, in a read side
+                   (``wfec_dma_rd``) and a write side (``wfec_dma_wr``)
 ``wfec_ratedm``    load engine (de-matching, repetition, filler, puncture, HARQ
                    combining, raw bits for encoders) and output engine
                    (encoder rate matching, HARQ write-back)
@@ -60,8 +61,9 @@ unit               contents
 ``wfec_enc``       turbo and convolutional encoders with the circulation-state
                    table
 ``wfec_ram_sp``,   RAM wrappers with one parity bit and one error flag per
-``wfec_ram_2p``    write unit
+``wfec_ram_2p``    write unit, built on the shared ``wfec_ram_tile``
 ``wfec_fifo``      flop FIFO
+``wfec_fifo_ram``  FIFO on ``wfec_ram_2p`` with a four-word prefetch queue
 =================  ============================================================
 
 Job pipeline
@@ -92,6 +94,8 @@ extrinsic         wfec_iter     1,536 x (4 banks x (7 + parity))        1R1W
 hard decisions    wfec_iter     three of 192 x (8 x (4 + parity))       1
 boundary metrics  wfec_siso     96 x (4 lanes x 8 states x 10 bits)     1
 survivors         wfec_vit      2,048 x (64 + parity)                   1
+load buffer       wfec_dma      64 x (64 + 3 tag bits + parity)         1R1W
+HARQ read buffer  wfec_dma      32 x (64 + 3 tag bits + parity)         1R1W
 ================  ============  ======================================  =====
 
 A word of the LLR RAMs holds eight consecutive addresses of all four lanes.
@@ -107,7 +111,77 @@ Every RAM sits behind ``wfec_ram_sp`` or ``wfec_ram_2p``. Read data and error
 flags appear two cycles after the request, because the macro output is
 registered before any logic. Arrays over 4,096 bits map to IHP SG13G2 SRAM
 macros when ``WFEC_SRAM_MACROS`` is defined for synthesis. Smaller arrays stay
-in flops.
+in flops. Both wrappers use ``wfec_ram_tile``, which forms the parity bits,
+tiles the array with macros, registers the output and checks parity. The flop
+array itself stays in the wrapper, where the testbench reaches it by path.
+
+The tile takes the macro type whose tiling of the array has the smallest total
+area. A single-port array chooses among the 1P macros, a dual-port array among
+the 2P macros. The 64-word 2P macros (``RM_IHPSG13_2P_64x32_c2`` and
+``RM_IHPSG13_2P_64x22_c2``) have no bit mask, so they are offered only to a
+``wfec_ram_2p`` instance with ``WRITE_WHOLE`` set. Such an instance must write
+every unit on every write, which an assertion checks. A 64-word store of 330
+to 350 bits written whole gets eleven 64x32 macros (0.05 mm2 each), and the
+load buffer gets four 64x22 macros. ``make ram-map`` runs both wrappers, a
+64-word store written whole and ``wfec_fifo_ram`` at the sizes of the DMA
+buffers against a reference model, once with flop arrays and once with the
+PDK's behavioural macro models.
+
+The arrays below stay in flops although they hold more than 1,024 bits. They
+were found by a Yosys pass over the design without ``WFEC_SRAM_MACROS``
+(``read_slang``, ``proc``, ``memory_collect``), which lists every inferred
+memory with its size and sums the flip-flop bits of each register.
+
+==========================  ===============  ===========  =======================
+array                       owner            bits         reason
+==========================  ===============  ===========  =======================
+path metrics, old and new   wfec_vit_acs     2 x 2,816    all 256 states are read
+                                                          and written in every
+                                                          trellis step
+start-state tags, old and   wfec_vit_acs     2 x 2,048    travel with the path
+new                                                       metrics
+window stores, low part     wfec_siso        4 x 3,520    below 4,096 bits each
+window stores, high part    wfec_siso        4 x 2,624    below 4,096 bits each
+window store tags           wfec_siso        1,280        below 4,096 bits
+HARQ read buffer            wfec_dma         2,176        below 4,096 bits
+==========================  ===============  ===========  =======================
+
+DMA
+---
+
+Each side of ``wfec_dma`` serves three clients through one ``wfec_dma_arb``,
+which picks a client round robin and holds the address channel until it is
+accepted. ``wfec_dma_split`` cuts each client request into bursts that end at
+128-byte boundaries. The read side routes returning beats by a queue of
+``AXI_MAX_RD`` issued bursts. The write side keeps the order of its data and
+of its responses in two queues of ``AXI_MAX_WR`` bursts.
+
+A read client issues a burst only when its buffer has room for every beat of
+it, so the R channel is never stalled. A write client issues a burst only once
+all its beats are buffered.
+
+==========  =========  ===========================================
+client      beats      buffer
+==========  =========  ===========================================
+load        64         ``wfec_fifo_ram``, four 64x22 macros
+HARQ read   32         ``wfec_fifo_ram``, flops
+completion  2          ``wfec_fifo``
+output      16         ``wfec_fifo``
+HARQ write  16         ``wfec_fifo``
+==========  =========  ===========================================
+
+``wfec_fifo_ram`` has the handshake of ``wfec_fifo``. Pushed words are written
+into a ``wfec_ram_2p`` and read ahead into a queue of four registers, which
+covers the two cycles of read latency, so one word a cycle leaves the head
+while the RAM holds words. A push into an empty FIFO goes straight to the
+queue and shows one cycle later, as in a flop FIFO. ``o_count`` counts every
+word held, and ``o_empty`` means that no word waits at the head.
+
+A read buffer word holds the beat, its last flag and its response under one
+parity bit. A beat read with a parity error leaves the client as an error beat
+that keeps the response it was stored with, and the request ends with its
+error flag set and that response. A bus error always has ``resp[1]`` set, so an
+error with ``resp[1]`` clear marks a parity error in the buffer (group 8).
 
 Turbo core
 ----------

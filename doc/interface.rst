@@ -186,6 +186,7 @@ group   RAMs
 5       boundary metrics
 6       hard decisions
 7       Viterbi survivors
+8       DMA load and HARQ read buffers
 ======  ==================================
 
 Accesses that meet

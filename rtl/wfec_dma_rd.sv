@@ -86,6 +86,7 @@ module wfec_dma_rd
   logic [CLIENTS-1:0][LEN_W-1:0] burst_len;
   logic [CLI_W-1:0] grant;
   logic ar_take;
+  logic ar_valid;
   logic [LEN_W-1:0] ar_len;
 
   logic r_valid_r;
@@ -194,7 +195,7 @@ module wfec_dma_rd
       .o_take (take),
       .o_issue(ar_take),
       .o_grant(grant),
-      .o_valid(o_arvalid),
+      .o_valid(ar_valid),
       .o_addr (o_araddr),
       .o_len  (ar_len),
       .i_ready(i_arready)
@@ -202,6 +203,7 @@ module wfec_dma_rd
 
   assign o_arid = '0;
   assign o_arlen = 8'(ar_len);
+  assign o_arvalid = ar_valid;
   assign o_arsize = SIZE_8;
   assign o_arburst = BURST_INCR;
   assign o_arlock = 1'b0;
@@ -269,7 +271,8 @@ module wfec_dma_rd
     if (!i_rst_n) begin
       sva_open <= '0;
     end else begin
-      sva_open <= sva_open + OPEN_W'(o_arvalid && i_arready) - OPEN_W'(i_rvalid && i_ready && i_rlast);
+      sva_open <= sva_open + OPEN_W'(o_arvalid && i_arready)
+          - OPEN_W'(i_rvalid && i_ready && i_rlast);
     end
   end
 

@@ -97,6 +97,7 @@ module wfec_dma_wr
   logic [AXI_DW-1:0] data[CLIENTS];
   logic [CLI_W-1:0] grant;
   logic aw_take;
+  logic aw_valid;
   logic [LEN_W-1:0] aw_len;
 
   wr_route_t wq_head;
@@ -213,7 +214,7 @@ module wfec_dma_wr
       .o_take (take),
       .o_issue(aw_take),
       .o_grant(grant),
-      .o_valid(o_awvalid),
+      .o_valid(aw_valid),
       .o_addr (o_awaddr),
       .o_len  (aw_len),
       .i_ready(i_awready)
@@ -221,6 +222,7 @@ module wfec_dma_wr
 
   assign o_awid = '0;
   assign o_awlen = 8'(aw_len);
+  assign o_awvalid = aw_valid;
   assign o_awsize = SIZE_8;
   assign o_awburst = BURST_INCR;
   assign o_awlock = 1'b0;

@@ -139,7 +139,8 @@ package wfec_pkg;
     GRP_EXTR     = 4'd4,
     GRP_BOUNDARY = 4'd5,
     GRP_HARD     = 4'd6,
-    GRP_SURVIVOR = 4'd7
+    GRP_SURVIVOR = 4'd7,
+    GRP_DMA      = 4'd8
   } ram_group_e;
 
   // error detail for bus errors

@@ -52,6 +52,7 @@
 #define WFEC_GRP_BOUNDARY          5u
 #define WFEC_GRP_HARD              6u
 #define WFEC_GRP_SURVIVOR          7u
+#define WFEC_GRP_DMA               8u
 
 /* opcodes */
 #define WFEC_OP_TC_DEC             0u
