@@ -250,9 +250,10 @@ module wfec_siso
   assign store_wdata = STORE_W'({in_tag_r, store_lane_wdata});
 
   wfec_ram_2p #(
-      .DEPTH (STORE_DEPTH),
-      .UNITS (STORE_UNITS),
-      .UNIT_W(STORE_UNIT_W)
+      .DEPTH      (STORE_DEPTH),
+      .UNITS      (STORE_UNITS),
+      .UNIT_W     (STORE_UNIT_W),
+      .WRITE_WHOLE(1'b1)
   ) u_store (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
