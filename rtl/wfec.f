@@ -21,11 +21,13 @@ rtl/wfec_siso_extr.sv
 rtl/wfec_siso.sv
 rtl/wfec_iter_crc.sv
 rtl/wfec_iter_pack.sv
+rtl/wfec_iter_step.sv
 rtl/wfec_iter.sv
 rtl/wfec_vit_acs.sv
 rtl/wfec_vit_best.sv
 rtl/wfec_vit_wb.sv
 rtl/wfec_vit.sv
 rtl/wfec_enc_circ.sv
+rtl/wfec_enc_trellis.sv
 rtl/wfec_enc.sv
 rtl/wfec_top.sv

@@ -30,8 +30,6 @@ module wfec_enc
 
   localparam int unsigned LO_W = $clog2(WORD_ENTRIES);
   localparam int unsigned CNT_W = LO_W + 1;
-  localparam int unsigned CC_REG_W = 8;
-  localparam int unsigned CC_WIN_W = 2 * WORD_ENTRIES;
 
   // what a read in flight is for
   typedef struct packed {
@@ -88,22 +86,12 @@ module wfec_enc
   logic p2_err;
   logic pipe_busy;
 
-  // encoder registers
-  logic [2:0] state1_r, state1_nxt;
-  logic [2:0] state2_r, state2_nxt;
-  logic [2:0] start1_r, start1_nxt;
-  logic [2:0] start2_r, start2_nxt;
-  logic [2:0] circ1;
-  logic [2:0] circ2;
+  // code bits
   logic [WORD_ENTRIES-1:0] parity1;
   logic [WORD_ENTRIES-1:0] parity2;
-  logic [2:0] adv1;
-  logic [2:0] adv2;
-  logic [CC_REG_W-1:0] cc_reg_r, cc_reg_nxt;
-  logic [CC_REG_W-1:0] cc_start_r, cc_start_nxt;
-  logic [CC_WIN_W-1:0] cc_win_r, cc_win_nxt;
   logic [2:0][WORD_ENTRIES-1:0] cc_out;
-  logic [CC_REG_W-1:0] cc_adv;
+  logic seed_end;
+  logic closure_fail;
   logic [LANES-1:0][WORD_ENTRIES-1:0] gather_r, gather_nxt;
 
   // errors
@@ -116,24 +104,6 @@ module wfec_enc
 
   function automatic logic [CNT_W-1:0] word_tail(input logic [LO_W-1:0] low);
     return (low == '0) ? CNT_W'(WORD_ENTRIES) : CNT_W'(low);
-  endfunction
-
-  // constituent over up to eight bits
-  function automatic logic [WORD_ENTRIES+2:0] constituent(
-      input logic [2:0] state, input logic [WORD_ENTRIES-1:0] bits, input logic [CNT_W-1:0] count);
-    logic [2:0] s;
-    logic [WORD_ENTRIES-1:0] parity;
-    logic a;
-    s = state;
-    parity = '0;
-    for (int i = 0; i < WORD_ENTRIES; i++) begin
-      if (CNT_W'(i) < count) begin
-        a = bits[i] ^ s[1] ^ s[0];
-        parity[i] = a ^ s[2] ^ s[0];
-        s = {a, s[2], s[1]};
-      end
-    end
-    return {s, parity};
   endfunction
 
   // job start
@@ -386,81 +356,34 @@ module wfec_enc
     end
   end
 
-  // both constituents
-  assign {adv1, parity1} = constituent(state1_r, sys_bits_r, stage_r.count);
-  assign {adv2, parity2} = constituent(state2_r, p2_bits_r, stage_r.count);
+  // both constituents and the convolutional register
+  assign seed_end = (state_r == ENC_SEED) && !pipe_busy && walk_end_r;
 
-  wfec_enc_circ u_circ1 (
-      .i_kn_mod7(kn_mod7_r),
-      .i_state  (state1_r),
-      .o_state  (circ1)
+  wfec_enc_trellis #(
+      .CNT_W(CNT_W)
+  ) u_trellis (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (i_start),
+      .i_state       (state_r),
+      .i_stage_valid (stage_r.valid),
+      .i_stage_count (stage_r.count),
+      .i_sys_bits    (sys_bits_r),
+      .i_p2_bits     (p2_bits_r),
+      .i_seed_end    (seed_end),
+      .i_turbo       (turbo_r),
+      .i_kn_mod7     (kn_mod7_r),
+      .i_poly        (poly_r),
+      .i_tail        (tail_r),
+      .o_parity1     (parity1),
+      .o_parity2     (parity2),
+      .o_cc_out      (cc_out),
+      .i_check       (closure_check_r),
+      .o_closure_fail(closure_fail)
   );
-
-  wfec_enc_circ u_circ2 (
-      .i_kn_mod7(kn_mod7_r),
-      .i_state  (state2_r),
-      .o_state  (circ2)
-  );
-
-  // convolutional outputs, bit t + i sees {u(t + i) .. u(t + i - 8)}
-  always_comb begin
-    logic [CC_WIN_W-1:0] window;
-    window = {sys_bits_r, cc_reg_r};
-    cc_out = '0;
-    for (int j = 0; j < 3; j++) begin
-      for (int i = 0; i < WORD_ENTRIES; i++) begin
-        cc_out[j][i] = ^(poly_r[j] & window[i+:CC_REG_W+1]);
-      end
-    end
-    cc_adv = window[stage_r.count+:CC_REG_W];
-  end
-
-  always_comb begin
-    state1_nxt   = state1_r;
-    state2_nxt   = state2_r;
-    start1_nxt   = start1_r;
-    start2_nxt   = start2_r;
-    cc_reg_nxt   = cc_reg_r;
-    cc_start_nxt = cc_start_r;
-    cc_win_nxt   = cc_win_r;
-    if (stage_r.valid) begin
-      unique case (state_r)
-        ENC_RUN1, ENC_RUN2: begin
-          state1_nxt = adv1;
-          state2_nxt = adv2;
-        end
-        ENC_SEED:   cc_win_nxt = {sys_bits_r, cc_win_r[CC_WIN_W-1-:WORD_ENTRIES]};
-        ENC_CC_RUN: cc_reg_nxt = cc_adv;
-        default:   ;
-      endcase
-    end
-    if (state_r == ENC_CIRC) begin
-      state1_nxt = circ1;
-      state2_nxt = circ2;
-      start1_nxt = circ1;
-      start2_nxt = circ2;
-    end
-
-    // the register starts as {b(K-1) .. b(K-8)}, the top of the two last words
-    if (state_r == ENC_SEED && !pipe_busy && walk_end_r) begin
-      cc_reg_nxt   = cc_win_r[tail_r+:CC_REG_W];
-      cc_start_nxt = cc_win_r[tail_r+:CC_REG_W];
-    end
-    if (i_start) begin
-      state1_nxt = '0;
-      state2_nxt = '0;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state1_r      <= '0;
-      state2_r      <= '0;
-      start1_r      <= '0;
-      start2_r      <= '0;
-      cc_reg_r      <= '0;
-      cc_start_r    <= '0;
-      cc_win_r      <= '0;
       gather_r      <= '0;
       walk_lane_r   <= '0;
       walk_word_r   <= '0;
@@ -469,13 +392,6 @@ module wfec_enc
       copy_active_r <= 1'b0;
       copy_step_r   <= '0;
     end else begin
-      state1_r      <= state1_nxt;
-      state2_r      <= state2_nxt;
-      start1_r      <= start1_nxt;
-      start2_r      <= start2_nxt;
-      cc_reg_r      <= cc_reg_nxt;
-      cc_start_r    <= cc_start_nxt;
-      cc_win_r      <= cc_win_nxt;
       gather_r      <= gather_nxt;
       walk_lane_r   <= walk_lane_nxt;
       walk_word_r   <= walk_word_nxt;
@@ -563,10 +479,6 @@ module wfec_enc
   assign unused_inputs = ^{i_job, stage_r.copy_entry, stage_r.copy_bank};
 
   // second runs and the convolutional register end in their start state
-  logic closure_fail;
-  assign closure_fail = closure_check_r && (turbo_r ?
-      (state1_r != start1_r || state2_r != start2_r) : (cc_reg_r != cc_start_r));
-
 `ifdef FORMAL
   wfec_enc_closure_fv :
   assert property (@(posedge i_clk) !(i_rst_n && closure_fail));

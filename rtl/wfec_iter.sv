@@ -314,188 +314,54 @@ module wfec_iter
   assign o_hi_m            = m_r;
   assign o_siso_flush      = siso_flush_r;
 
-  // step reads: sys and extrinsic at the tag address, parity at the step
-  logic [ADDR_W-1:0] gen_addr;
-  logic read_extr;
+  // step reads and siso results
+  logic [RAM_RD_LAT-1:0] pipe_valid;
+  logic hard_we;
+  logic [ADDR_W-1:0] hard_addr;
+  logic [LANES-1:0] hard_bank;
+  logic inject_hard;
 
-  assign gen_addr  = i_gen_tag.addr;
-  assign read_extr = step_fire && (hi_r != HI_W'(1));
-
-  always_comb begin
-    o_buf_req = '0;
-    o_buf_req[RAM_SYS].en = step_fire;
-    o_buf_req[RAM_SYS].addr = (step_fire) ? WADDR_W'(gen_addr >> LO_W) : '0;
-    o_buf_req[RAM_P1].en = step_fire && !decoder;
-    o_buf_req[RAM_P1].addr = (step_fire && !decoder) ? WADDR_W'(step_r >> LO_W) : '0;
-    o_buf_req[RAM_P2].en = step_fire && decoder;
-    o_buf_req[RAM_P2].addr = (step_fire && decoder) ? WADDR_W'(step_r >> LO_W) : '0;
-  end
-
-  logic [RAM_RD_LAT-1:0] pipe_valid_r;
-  logic [RAM_RD_LAT-1:0] pipe_extr_r;
-  step_tag_t [RAM_RD_LAT-1:0] pipe_tag_r;
-  logic [RAM_RD_LAT-1:0][LO_W-1:0] pipe_step_lo_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pipe_valid_r <= '0;
-    end else begin
-      pipe_valid_r <= {pipe_valid_r[RAM_RD_LAT-2:0], step_fire};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pipe_extr_r    <= {pipe_extr_r[RAM_RD_LAT-2:0], read_extr};
-    pipe_tag_r     <= {pipe_tag_r[RAM_RD_LAT-2:0], i_gen_tag};
-    pipe_step_lo_r <= {pipe_step_lo_r[RAM_RD_LAT-2:0], step_r[LO_W-1:0]};
-  end
-
-  // extrinsic RAM, one unit per bank
-  logic extr_we;
-  logic [ADDR_W-1:0] extr_waddr;
-  logic [LANES-1:0][EXT_W-1:0] extr_wdata;
-  logic [LANES-1:0][EXT_W-1:0] extr_rdata;
-  logic [LANES-1:0] extr_rerr;
-  logic inject_extr;
-
-  wfec_ram_2p #(
-      .DEPTH (MMAX),
-      .UNITS (LANES),
-      .UNIT_W(EXT_W)
-  ) u_extr_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (extr_we),
-      .i_waddr(extr_waddr),
-      .i_wmask('1),
-      .i_wdata(extr_wdata),
-      .i_inject(inject_extr),
-      .i_re   (read_extr),
-      .i_raddr(gen_addr),
-      .o_rdata(extr_rdata),
-      .o_rerr (extr_rerr)
+  wfec_iter_step u_step (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_step_fire   (step_fire),
+      .i_decoder     (decoder),
+      .i_first_pass  (hi_r == HI_W'(1)),
+      .i_step        (step_r),
+      .i_gen_tag     (i_gen_tag),
+      .i_accept      (state_r == IT_RUN && !abort),
+      .i_filler      (filler_r),
+      .o_read_valid  (read_valid_r),
+      .o_pipe_valid  (pipe_valid),
+      .o_buf_req     (o_buf_req),
+      .i_buf_rsp     (i_buf_rsp),
+      .o_step_valid  (o_step_valid),
+      .o_step        (o_step),
+      .o_step_tag    (o_step_tag),
+      .i_out_valid   (i_out_valid),
+      .i_out         (i_out),
+      .i_out_tag     (i_out_tag),
+      .o_err_sys     (err_sys_r),
+      .o_err_p1      (err_p1_r),
+      .o_err_p2      (err_p2_r),
+      .o_err_extr    (err_extr_r),
+      .o_hard_we     (hard_we),
+      .o_hard_addr   (hard_addr),
+      .o_hard_bank   (hard_bank),
+      .o_inject_hard (inject_hard),
+      .i_inject_group(i_inject_group),
+      .o_inject_taken(o_inject_taken)
   );
 
-  // read crossbar, lane s takes bank[s] of the sys and extrinsic words
-  llr_rsp_t par_rsp;
-  step_tag_t data_tag;
-  logic [LO_W-1:0] data_addr_lo;
-  logic [LO_W-1:0] data_step_lo;
-  logic data_valid;
-  logic data_extr;
-  siso_in_t step_nxt;
-  logic sys_err;
-  logic par_err;
-  logic extr_err;
-
-  assign data_valid   = pipe_valid_r[RAM_RD_LAT-1];
-  assign data_extr    = pipe_extr_r[RAM_RD_LAT-1];
-  assign data_tag     = pipe_tag_r[RAM_RD_LAT-1];
-  assign data_addr_lo = data_tag.addr[LO_W-1:0];
-  assign data_step_lo = pipe_step_lo_r[RAM_RD_LAT-1];
-  assign par_rsp      = decoder ? i_buf_rsp[RAM_P2] : i_buf_rsp[RAM_P1];
-
-  always_comb begin
-    sys_err  = 1'b0;
-    par_err  = 1'b0;
-    extr_err = 1'b0;
-    for (int s = 0; s < LANES; s++) begin
-      step_nxt.sys[s] = i_buf_rsp[RAM_SYS].rdata[{data_tag.bank[s], data_addr_lo}];
-      step_nxt.par[s] = par_rsp.rdata[{2'(s), data_step_lo}];
-      step_nxt.apri[s] = data_extr ? extr_rdata[data_tag.bank[s]] : '0;
-      sys_err = sys_err | i_buf_rsp[RAM_SYS].rerr[{data_tag.bank[s], data_addr_lo}];
-      par_err = par_err | par_rsp.rerr[{2'(s), data_step_lo}];
-      extr_err = extr_err | (data_extr && extr_rerr[s]);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_step_valid <= 1'b0;
-      read_valid_r <= '0;
-      err_sys_r    <= 1'b0;
-      err_p1_r     <= 1'b0;
-      err_p2_r     <= 1'b0;
-      err_extr_r   <= 1'b0;
-      err_siso_r   <= 1'b0;
-      err_hard_r   <= 1'b0;
+      err_siso_r <= 1'b0;
+      err_hard_r <= 1'b0;
     end else begin
-      o_step_valid <= data_valid && state_r == IT_RUN && !abort;
-      read_valid_r <= {pipe_valid_r, step_fire};
-      err_sys_r    <= data_valid && sys_err;
-      err_p1_r     <= data_valid && par_err && !decoder;
-      err_p2_r     <= data_valid && par_err && decoder;
-      err_extr_r   <= data_valid && extr_err;
-      err_siso_r   <= busy && i_siso_parity_err;
-      err_hard_r   <= crc_parity_err;
+      err_siso_r <= busy && i_siso_parity_err;
+      err_hard_r <= crc_parity_err;
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    o_step     <= step_nxt;
-    o_step_tag <= data_tag;
-  end
-
-  // siso results, registered before the inverse crossbar
-  logic out_valid_r;
-  siso_out_t out_r;
-  step_tag_t out_tag_r;
-  logic out_filler;
-  logic [LANES-1:0] hard_bank;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else begin
-      out_valid_r <= i_out_valid && state_r == IT_RUN && !abort;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    out_r     <= i_out;
-    out_tag_r <= i_out_tag;
-  end
-
-  // filler, bank 0 below F
-  assign out_filler = (out_tag_r.addr < ADDR_W'(filler_r));
-
-  always_comb begin
-    extr_wdata = '0;
-    hard_bank  = '0;
-    for (int b = 0; b < LANES; b++) begin
-      for (int s = 0; s < LANES; s++) begin
-        if (out_tag_r.bank[s] == 2'(b)) begin
-          extr_wdata[b] = extr_wdata[b] | out_r.extr[s];
-          hard_bank[b]  = hard_bank[b] | out_r.hard[s];
-        end
-      end
-    end
-    if (out_filler) begin
-      extr_wdata[0] = EXT_MAX;
-      hard_bank[0]  = 1'b0;
-    end
-  end
-
-  assign extr_we    = out_valid_r;
-  assign extr_waddr = out_tag_r.addr;
-
-  // parity injection, one write access only
-  logic inject_armed_r;
-  logic inject_hard;
-  logic hard_we;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inject_armed_r <= 1'b1;
-    end else begin
-      inject_armed_r <= !o_inject_taken;
-    end
-  end
-
-  assign hard_we        = out_valid_r;
-  assign inject_extr    = extr_we && inject_armed_r && i_inject_group == GRP_EXTR;
-  assign inject_hard    = hard_we && inject_armed_r && i_inject_group == GRP_HARD;
-  assign o_inject_taken = inject_extr || inject_hard;
 
   // hard-decision buffers, unit a mod 8 of word a div 8, bit per bank
   logic pack_rd_en;
@@ -511,8 +377,8 @@ module wfec_iter
   logic [WORD_ENTRIES-1:0] hard_wmask;
   hd_word_t hard_wdata;
 
-  assign hard_waddr = WADDR_W'(out_tag_r.addr >> LO_W);
-  assign hard_wmask = WORD_ENTRIES'(1) << out_tag_r.addr[LO_W-1:0];
+  assign hard_waddr = WADDR_W'(hard_addr >> LO_W);
+  assign hard_wmask = WORD_ENTRIES'(1) << hard_addr[LO_W-1:0];
   assign hard_wdata = {WORD_ENTRIES{hard_bank}};
 
   always_comb begin
@@ -613,11 +479,11 @@ module wfec_iter
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    crc_rd_en |-> !(hard_we && write_buf == crc_buf_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_hi_start |-> !out_valid_r && !gen_active_r && pipe_valid_r == '0);
+                   o_hi_start |-> !hard_we && !gen_active_r && pipe_valid == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_out_valid && state_r == IT_RUN |-> 32'(i_out_tag.addr) < 32'(m_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   step_fire |-> 32'(gen_addr) < 32'(m_r) && 32'(step_r) < 32'(m_r));
+                   step_fire |-> 32'(i_gen_tag.addr) < 32'(m_r) && 32'(step_r) < 32'(m_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    step_fire |-> i_gen_last == (32'(step_r) == 32'(m_r) - 1));
 `endif
