@@ -2,6 +2,7 @@ rtl/wfec_pkg.sv
 rtl/wfec_ram_sp.sv
 rtl/wfec_ram_2p.sv
 rtl/wfec_fifo.sv
+rtl/wfec_out_client.sv
 rtl/wfec_dma_split.sv
 rtl/wfec_dma_rdc.sv
 rtl/wfec_dma_wrc.sv

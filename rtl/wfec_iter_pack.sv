@@ -39,16 +39,13 @@ module wfec_iter_pack
   localparam int unsigned QUEUE_W = BYTE_W + COUNT_W;
   localparam int unsigned BEATS_W = K_W - 6 + 1;
 
-  wb_state_e state_r, state_nxt;
-  logic flush_pending_r, flush_pending_nxt;
-  logic parity_r, parity_nxt;
-  logic bus_err_r, bus_err_nxt;
-  logic [1:0] resp_r, resp_nxt;
+  wb_state_e state_r;
+  logic launch;
+  logic stream_end;
 
   logic [K_W-1:0] k_r;
   logic [4:0] filler_r;
   logic [M_W-1:0] m_r;
-  logic [AXI_AW-1:0] out_addr_r;
 
   // read order: lane 0 from the word holding F, then lanes 1 to 3 whole
   logic [1:0] lane_r;
@@ -109,80 +106,10 @@ module wfec_iter_pack
   assign read_end = (word_r == word_last && m_r[2:0] != 3'd0) ?
       COUNT_W'(m_r[2:0]) : COUNT_W'(WORD_ENTRIES);
 
-  always_comb begin
-    state_nxt         = state_r;
-    flush_pending_nxt = flush_pending_r;
-    parity_nxt        = parity_r;
-    bus_err_nxt       = bus_err_r;
-    resp_nxt          = resp_r;
-    o_out_flush       = 1'b0;
-
-    case (state_r)
-      WB_IDLE: begin
-        flush_pending_nxt = 1'b0;
-        parity_nxt        = 1'b0;
-        bus_err_nxt       = 1'b0;
-        resp_nxt          = '0;
-        if (i_start) state_nxt = WB_REQ;
-      end
-
-      // a request, once valid, is held until taken, then flushed if needed
-      WB_REQ: begin
-        if (i_flush) flush_pending_nxt = 1'b1;
-        if (i_out_req_ready) state_nxt = (flush_pending_nxt) ? WB_FLUSH : WB_STREAM;
-      end
-
-      WB_STREAM: begin
-        if (i_flush) state_nxt = WB_FLUSH;
-        if (data_parity_err) begin
-          parity_nxt = 1'b1;
-          state_nxt  = WB_FLUSH;
-        end
-        if (beats_left_r == '0) state_nxt = WB_WAIT;
-      end
-
-      WB_FLUSH: begin
-        o_out_flush = 1'b1;
-        state_nxt   = WB_WAIT;
-      end
-
-      WB_WAIT: state_nxt = WB_WAIT;
-
-      WB_DONE: state_nxt = WB_IDLE;
-
-      default: state_nxt = WB_IDLE;
-    endcase
-
-    // done is taken in any state after the request, in case the client ends it early
-    if (i_out_done && state_r inside {WB_STREAM, WB_FLUSH, WB_WAIT}) begin
-      bus_err_nxt = i_out_err;
-      resp_nxt    = i_out_resp;
-      state_nxt   = WB_DONE;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r         <= WB_IDLE;
-      flush_pending_r <= 1'b0;
-      parity_r        <= 1'b0;
-      bus_err_r       <= 1'b0;
-      resp_r          <= '0;
-    end else begin
-      state_r         <= state_nxt;
-      flush_pending_r <= flush_pending_nxt;
-      parity_r        <= parity_nxt;
-      bus_err_r       <= bus_err_nxt;
-      resp_r          <= resp_nxt;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (i_start && state_r == WB_IDLE) begin
-      k_r        <= i_job.k;
-      filler_r   <= i_job.filler;
-      m_r        <= i_job.m;
-      out_addr_r <= i_job.out_addr;
+      filler_r <= i_job.filler;
+      m_r      <= i_job.m;
     end
   end
 
@@ -315,45 +242,43 @@ module wfec_iter_pack
     end
   end
 
-  // client and step outputs, zero when idle
-  logic [K_W-1:0] out_bytes;
-  assign out_bytes        = (k_r + K_W'(7)) >> 3;
+  assign stream_end = (beats_left_r == '0);
 
-  assign o_out_req_valid  = (state_r == WB_REQ);
-  assign o_out_req.addr   = (state_r == WB_REQ) ? out_addr_r : '0;
-  assign o_out_req.bytes  = (state_r == WB_REQ) ? BYTES_W'(out_bytes) : '0;
-  assign o_out_beat_valid = beat_valid_r && stream_active;
-  assign o_out_beat       = o_out_beat_valid ? beat_r : '0;
-
-  assign o_done           = (state_r == WB_DONE);
-  assign o_busy           = (state_r != WB_IDLE);
-  always_comb begin
-    o_result = '0;
-    if (o_done) begin
-      if (parity_r) begin
-        o_result.err        = ERR_PARITY;
-        o_result.err_detail = 8'(GRP_HARD);
-      end else if (bus_err_r) begin
-        o_result.err        = ERR_BUS;
-        o_result.err_detail = {2'b00, resp_r, CLI_OUT};
-      end
-    end
-  end
+  wfec_out_client #(
+      .PARITY_GROUP(GRP_HARD)
+  ) u_client (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (i_start),
+      .i_job           (i_job),
+      .i_flush         (i_flush),
+      .o_done          (o_done),
+      .o_result        (o_result),
+      .o_busy          (o_busy),
+      .o_state         (state_r),
+      .o_launch        (launch),
+      .o_k             (k_r),
+      .i_beat_valid    (beat_valid_r),
+      .i_beat          (beat_r),
+      .i_end           (stream_end),
+      .i_parity_err    (data_parity_err),
+      .o_out_req_valid (o_out_req_valid),
+      .o_out_req       (o_out_req),
+      .i_out_req_ready (i_out_req_ready),
+      .o_out_beat_valid(o_out_beat_valid),
+      .o_out_beat      (o_out_beat),
+      .i_out_beat_ready(i_out_beat_ready),
+      .i_out_done      (i_out_done),
+      .i_out_err       (i_out_err),
+      .i_out_resp      (i_out_resp),
+      .o_out_flush     (o_out_flush)
+  );
 
   logic unused_inputs;
-  assign unused_inputs = ^{queue_full, i_job};
+  assign unused_inputs = ^{queue_full, launch, i_job};
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == WB_IDLE);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_out_req_valid && !i_out_req_ready |=> o_out_req_valid);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_out_beat_valid && !i_out_beat_ready && state_r == WB_STREAM
-                   && !i_flush && !data_parity_err && !i_out_done
-                   |=> o_out_beat_valid && $stable(
-      o_out_beat
-  ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    queue_pop && fill_sum[FILL_W] |-> slot_free);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_en |-> 32'(o_rd_addr) < LLR_WORDS);

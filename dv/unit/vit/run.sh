@@ -14,7 +14,7 @@ verilator --binary --timing --assert -j 2 \
   -Wno-fatal -Wno-UNUSEDPARAM \
   --Mdir "${build}/obj" --top-module tb_wfec_vit -o tb_wfec_vit \
   rtl/wfec_pkg.sv rtl/wfec_ram_sp.sv \
-  rtl/wfec_vit_acs.sv rtl/wfec_vit_best.sv rtl/wfec_vit_wb.sv rtl/wfec_vit.sv \
+  rtl/wfec_vit_acs.sv rtl/wfec_vit_best.sv rtl/wfec_out_client.sv rtl/wfec_vit_wb.sv rtl/wfec_vit.sv \
   dv/unit/vit/tb_wfec_vit.sv
 
 "${build}/obj/tb_wfec_vit" +vectors="${build}/vectors.txt"
