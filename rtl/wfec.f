@@ -11,7 +11,10 @@ rtl/wfec_ctrl_fetch.sv
 rtl/wfec_ctrl_admit.sv
 rtl/wfec_ctrl_seq.sv
 rtl/wfec_ctrl.sv
+rtl/wfec_ratedm_client.sv
+rtl/wfec_ratedm_trk.sv
 rtl/wfec_ratedm_wcb.sv
+rtl/wfec_ratedm_grp.sv
 rtl/wfec_ratedm_raw.sv
 rtl/wfec_ratedm_out.sv
 rtl/wfec_ratedm.sv

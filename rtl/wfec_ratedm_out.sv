@@ -141,10 +141,11 @@ module wfec_ratedm_out
   logic beat_take;
 
   // client
-  logic req_pending_r, req_pending_nxt;
+  logic req_pending_r;
   logic client_busy_r, client_busy_nxt;
-  logic issued_r, issued_nxt;
-  logic flush_sent_r, flush_sent_nxt;
+  logic issued_r;
+  logic client_req_valid;
+  dma_req_t client_req;
   logic client_req_ready;
   logic client_beat_ready;
   logic client_done;
@@ -509,7 +510,27 @@ module wfec_ratedm_out
   assign client_err = harq_r ? i_hwr_err : i_out_err;
   assign client_resp = harq_r ? i_hwr_resp : i_out_resp;
   assign client_id = harq_r ? CLI_HARQ_WR : CLI_OUT;
-  assign client_flush = (state_r == OUT_STOP) && client_busy_r && !flush_sent_r;
+
+  wfec_ratedm_client u_client (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (i_start && state_r == OUT_IDLE),
+      .i_request  (i_start && state_r == OUT_IDLE),
+      .i_stop     (stop_now),
+      .i_halt     (state_r == OUT_STOP),
+      .o_pending  (req_pending_r),
+      .o_busy     (client_busy_r),
+      .o_busy_next(client_busy_nxt),
+      .o_issued   (issued_r),
+      .i_enable   (1'b1),
+      .i_addr     (addr_r),
+      .i_bytes    (bytes_r),
+      .o_req_valid(client_req_valid),
+      .o_req      (client_req),
+      .i_req_ready(client_req_ready),
+      .i_done     (client_done),
+      .o_flush    (client_flush)
+  );
 
   always_comb begin
     o_out_req_valid  = 1'b0;
@@ -523,16 +544,14 @@ module wfec_ratedm_out
     o_hwr_beat       = '0;
     o_hwr_flush      = 1'b0;
     if (harq_r) begin
-      o_hwr_req_valid  = req_pending_r;
-      o_hwr_req.addr   = req_pending_r ? addr_r : '0;
-      o_hwr_req.bytes  = req_pending_r ? bytes_r : '0;
+      o_hwr_req_valid  = client_req_valid;
+      o_hwr_req        = client_req;
       o_hwr_beat_valid = beat_valid_r && client_busy_r;
       o_hwr_beat       = o_hwr_beat_valid ? beat_r : '0;
       o_hwr_flush      = client_flush;
     end else begin
-      o_out_req_valid  = req_pending_r;
-      o_out_req.addr   = req_pending_r ? addr_r : '0;
-      o_out_req.bytes  = req_pending_r ? bytes_r : '0;
+      o_out_req_valid  = client_req_valid;
+      o_out_req        = client_req;
       o_out_beat_valid = beat_valid_r && client_busy_r;
       o_out_beat       = o_out_beat_valid ? beat_r : '0;
       o_out_flush      = client_flush;
@@ -544,23 +563,13 @@ module wfec_ratedm_out
 
   // step sequence
   always_comb begin
-    state_nxt       = state_r;
-    req_pending_nxt = req_pending_r;
-    client_busy_nxt = client_busy_r;
-    issued_nxt      = issued_r;
-    flush_sent_nxt  = flush_sent_r;
-    err_nxt         = err_r;
-    err_detail_nxt  = err_detail_r;
-    harq_wr_nxt     = harq_wr_r;
-    done_nxt        = 1'b0;
+    state_nxt      = state_r;
+    err_nxt        = err_r;
+    err_detail_nxt = err_detail_r;
+    harq_wr_nxt    = harq_wr_r;
+    done_nxt       = 1'b0;
 
-    if (req_pending_r && client_req_ready) begin
-      req_pending_nxt = 1'b0;
-      client_busy_nxt = 1'b1;
-      issued_nxt      = 1'b1;
-    end
     if (client_done) begin
-      client_busy_nxt = 1'b0;
       if (client_err && (err_r == ERR_NONE || err_r == ERR_BUS)) begin
         err_nxt        = ERR_BUS;
         err_detail_nxt = {2'b00, client_resp, client_id};
@@ -570,14 +579,10 @@ module wfec_ratedm_out
     unique case (state_r)
       OUT_IDLE: begin
         if (i_start) begin
-          state_nxt       = OUT_SPLIT;
-          req_pending_nxt = 1'b1;
-          client_busy_nxt = 1'b0;
-          issued_nxt      = 1'b0;
-          flush_sent_nxt  = 1'b0;
-          err_nxt         = ERR_NONE;
-          err_detail_nxt  = '0;
-          harq_wr_nxt     = HARQ_NONE;
+          state_nxt      = OUT_SPLIT;
+          err_nxt        = ERR_NONE;
+          err_detail_nxt = '0;
+          harq_wr_nxt    = HARQ_NONE;
         end
       end
       OUT_SPLIT: state_nxt = OUT_PLACE;
@@ -602,42 +607,32 @@ module wfec_ratedm_out
           if (harq_r && issued_r) harq_wr_nxt = HARQ_PARTIAL;
         end
       end
-      default:  state_nxt = OUT_IDLE;
+      default:   state_nxt = OUT_IDLE;
     endcase
 
     if (stop_now) begin
-      state_nxt       = OUT_STOP;
-      done_nxt        = 1'b0;
-      req_pending_nxt = 1'b0;
+      state_nxt = OUT_STOP;
+      done_nxt  = 1'b0;
       if (err_r == ERR_NONE && !i_flush && parity_hit) begin
         err_nxt        = ERR_PARITY;
         err_detail_nxt = 8'(GRP_LLR_SYS) + 8'(chunk_ram);
       end
     end
-    if (client_flush) flush_sent_nxt = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= OUT_IDLE;
-      req_pending_r <= 1'b0;
-      client_busy_r <= 1'b0;
-      issued_r      <= 1'b0;
-      flush_sent_r  <= 1'b0;
-      err_r         <= ERR_NONE;
-      err_detail_r  <= '0;
-      harq_wr_r     <= HARQ_NONE;
-      done_r        <= 1'b0;
+      state_r      <= OUT_IDLE;
+      err_r        <= ERR_NONE;
+      err_detail_r <= '0;
+      harq_wr_r    <= HARQ_NONE;
+      done_r       <= 1'b0;
     end else begin
-      state_r       <= state_nxt;
-      req_pending_r <= req_pending_nxt;
-      client_busy_r <= client_busy_nxt;
-      issued_r      <= issued_nxt;
-      flush_sent_r  <= flush_sent_nxt;
-      err_r         <= err_nxt;
-      err_detail_r  <= err_detail_nxt;
-      harq_wr_r     <= harq_wr_nxt;
-      done_r        <= done_nxt;
+      state_r      <= state_nxt;
+      err_r        <= err_nxt;
+      err_detail_r <= err_detail_nxt;
+      harq_wr_r    <= harq_wr_nxt;
+      done_r       <= done_nxt;
     end
   end
 
@@ -662,13 +657,6 @@ module wfec_ratedm_out
 
   wfec_ratedm_out_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == OUT_IDLE);
-
-  wfec_ratedm_out_req_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (req_pending_r && !client_req_ready && !stop_now) |=> req_pending_r);
-
-  wfec_ratedm_out_done_after_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) client_done |-> client_busy_r);
 
   wfec_ratedm_out_acc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(acc_count_r) <= ACC);
