@@ -16,6 +16,7 @@ rtl/wfec_ratedm_trk.sv
 rtl/wfec_ratedm_wcb.sv
 rtl/wfec_ratedm_grp.sv
 rtl/wfec_ratedm_raw.sv
+rtl/wfec_ratedm_read.sv
 rtl/wfec_ratedm_out.sv
 rtl/wfec_ratedm.sv
 rtl/wfec_llr_buf.sv
