@@ -146,6 +146,15 @@ state and the best biting state after each pass. Traceback runs one step a
 cycle through the survivor RAM into one of two output buffers, so a job's
 write-back overlaps the next job's decoding.
 
+Both hard-decision write-backs, of the Viterbi decoder (``wfec_vit_wb``) and of
+the turbo decoder (``wfec_iter_pack``), hand their beats to one output client,
+``wfec_out_client``. It holds the request until the DMA takes it, passes beats
+only while streaming and flushes the request on a flush or on a parity error
+of the source. The end of the stream takes priority over a flush in the same
+cycle. The Viterbi write-back signals the end in the cycle of its last beat and
+masks it with the flush, so a flush in that cycle still reaches the DMA. The
+client reports a parity error ahead of a bus error.
+
 Encoders and HARQ
 -----------------
 
@@ -162,6 +171,31 @@ A HARQ job first writes the stored attempt into every position of its half and
 then adds its LLRs by read-modify-write. Its write-back stores the combined
 values only if the job met no error. A job's HARQ read waits while an older
 HARQ job still holds a half.
+
+Rate de-matcher
+---------------
+
+``wfec_ratedm`` sequences the load step. Its parts sit in their own files:
+
+=========================  ====================================================
+module                     contents
+=========================  ====================================================
+``wfec_ratedm_trk``        eight position trackers and their two-stage start
+                           from ``rv_start`` (or position 0 for the HARQ pass)
+``wfec_ratedm_grp``        group register and one combining buffer per RAM
+``wfec_ratedm_wcb``        combining buffer with its read-modify-write port
+``wfec_ratedm_raw``        raw bits for the encoders
+``wfec_ratedm_client``     request, flush and drain of one DMA client
+``wfec_ratedm_out``        write-back sequence, packer and its DMA client
+``wfec_ratedm_read``       write-back reader over the circular buffer
+=========================  ====================================================
+
+The load, HARQ read and write-back each drive one ``wfec_ratedm_client``. The
+request is raised at the job start, and once more for the load at the end of
+the HARQ pass. A stop drops a request that has not been taken. A request that
+has been taken is flushed once and then drained until its done arrives,
+because the DMA can still deliver beats or responses for it. The step reports
+done only after every client is idle.
 
 Throughput
 ----------

@@ -382,6 +382,11 @@ module wfec_ratedm_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == OUT_RUN && state_nxt == OUT_WAIT) |->
       32'(beats_r) == (32'(bytes_r) + AXI_SW - 1) / AXI_SW);
+
+  // a harq write-back stopped before its request was taken leaves the buffer untouched
+  wfec_ratedm_out_cov_harq_none :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == OUT_STOP && state_nxt == OUT_IDLE && harq_r && !issued_r);
 `endif
 
 endmodule

@@ -230,6 +230,33 @@ module wfec_ratedm_wcb
 
   wfec_ratedm_wcb_flush_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_buf |-> !i_grp_valid);
+
+  // combining of a stored and a new value, from harq and from repetition alike
+  logic [WORD_ENTRIES-1:0] cov_opposite;
+  logic [WORD_ENTRIES-1:0] cov_clip;
+
+  always_comb begin
+    logic [LLR_W-1:0] stored;
+    logic [LLR_W-1:0] fresh;
+    logic signed [LLR_W:0] sum;
+    for (int x = 0; x < WORD_ENTRIES; x++) begin
+      stored = i_rsp.rdata[32'(rd2_lane)*WORD_ENTRIES+x];
+      fresh = rd2_r.data[x];
+      sum = $signed({stored[LLR_W-1], stored}) + $signed({fresh[LLR_W-1], fresh});
+      cov_opposite[x] = o_req.en && rd2_r.mask[x] && stored != '0 && fresh != '0 &&
+          stored[LLR_W-1] != fresh[LLR_W-1] &&
+          ($signed(stored) <= -LLR_MAX || $signed(stored) == LLR_MAX ||
+          $signed(fresh) <= -LLR_MAX || $signed(fresh) == LLR_MAX);
+      cov_clip[x] = o_req.en && rd2_r.mask[x] &&
+          (sum > $signed({1'b0, LLR_MAX}) || sum < -$signed({1'b0, LLR_MAX}));
+    end
+  end
+
+  wfec_ratedm_wcb_cov_opposite_limit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rd2_valid_r && cov_opposite != '0);
+
+  wfec_ratedm_wcb_cov_clip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rd2_valid_r && cov_clip != '0);
 `endif
 
 endmodule

@@ -495,6 +495,31 @@ module wfec_vit
                    word_valid_r && tb_read |-> proc_step_r == rd_step_r + STEP_W'(3));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_r <= HI_W'(4));
+
+  // best survivor bites, per pass
+  logic search_end;
+  assign search_end = state_r == VIT_SEARCH && best_done;
+
+  wfec_vit_cov_bite_pass1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      search_end && best_bites && pass_r == HI_W'(1));
+
+  wfec_vit_cov_bite_pass2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      search_end && best_bites && pass_r == HI_W'(2));
+
+  wfec_vit_cov_bite_pass3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      search_end && best_bites && pass_r == HI_W'(3));
+
+  wfec_vit_cov_bite_pass4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      search_end && best_bites && pass_r == HI_W'(4));
+
+  // best survivor still does not bite after the last pass
+  wfec_vit_cov_no_bite :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      search_end && !best_bites && pass_r == HI_W'(max_iter_r));
 `endif
 
 endmodule
