@@ -117,6 +117,7 @@ module wfec_ratedm
   logic req_pending_r;
   logic load_busy_r, load_busy_nxt;
   logic job_start;
+  logic harq_start;
   logic load_issued;
   logic hrd_issued;
   logic load_request;
@@ -430,10 +431,9 @@ module wfec_ratedm
 
   // dma clients, the load again for the second harq pass
   assign job_start = i_start && state_r == RDM_IDLE;
-  assign load_request = job_start && !harq_load(
-      i_job.opcode, i_job.harq_en, i_job.harq_first
-  ) || pass_end;
-  assign hrd_request = job_start && harq_load(i_job.opcode, i_job.harq_en, i_job.harq_first);
+  assign harq_start = harq_load(i_job.opcode, i_job.harq_en, i_job.harq_first);
+  assign load_request = job_start && !harq_start || pass_end;
+  assign hrd_request = job_start && harq_start;
   assign load_enable = (state_r == RDM_INIT || state_r == RDM_STREAM || state_r == RDM_RAW);
   assign hrd_enable = (state_r == RDM_INIT || state_r == RDM_STREAM);
 
