@@ -97,6 +97,18 @@ def fallback_llrs(rng, k, polys, max_iter):
     raise RuntimeError("no fallback block found")
 
 
+def late_biting_llrs(rng, k, polys, passes):
+    """A noisy block whose best survivor bites first in the given pass."""
+    for _ in range(2000):
+        bits = rng.integers(0, 2, k)
+        amplitude = int(rng.integers(2, 8))
+        sigma = float(rng.choice([6.0, 9.0, 12.0]))
+        llr = noisy_llrs(rng, bits, polys, amplitude, sigma)
+        if viterbi_decode(llr, k, list(polys), passes + 1).passes == passes:
+            return llr
+    raise RuntimeError(f"no block found that bites first in pass {passes}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
@@ -181,6 +193,12 @@ def main():
     w.job(k, polys, 2, llr, MODE_WB_BUS_ERR, 2, (ERR_BUS, CLI_OUT | 2 << 4))
     w.job(k, polys, 2, llr, MODE_WB_FLUSH, 3)
     w.job(k, polys, 2, llr)
+
+    # best survivor bites first in pass 3, then in pass 4; a separate stream leaves
+    # the jobs above unchanged
+    late = np.random.default_rng([args.seed, 3])
+    for passes in (3, 4):
+        w.job(40, RATE2_SETS[0], 4, late_biting_llrs(late, 40, RATE2_SETS[0], passes))
 
     w.write(args.out)
 
