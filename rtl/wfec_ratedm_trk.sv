@@ -68,6 +68,7 @@ module wfec_ratedm_trk
   logic [ADDR_W-1:0] init_b_addr;
   logic [1:0] init_b_ram;
   logic [1:0] init_rest;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       conv_r     <= 1'b0;
