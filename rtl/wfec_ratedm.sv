@@ -564,7 +564,7 @@ module wfec_ratedm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == RDM_STREAM) |-> (ncb_r >= NCB_W'(64)));
 
-  // harq attempts, and a harq job that ends its load with an error, so its write-back never starts
+  // harq attempts, and a harq job whose load ends in an error, so its write-back never starts
   logic cov_harq_r;
 
   always_ff @(posedge i_clk) begin
@@ -575,51 +575,21 @@ module wfec_ratedm
   wfec_ratedm_cov_harq_first :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start && i_job.opcode == OP_TC_DEC && i_job.harq_en && i_job.harq_first);
-
   wfec_ratedm_cov_harq_combine :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && harq_load(
-      i_job.opcode, i_job.harq_en, i_job.harq_first
-  ));
-
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && harq_start);
   wfec_ratedm_cov_harq_err :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      done_r && err_r != ERR_NONE && cov_harq_r);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done_r && err_r != ERR_NONE && cov_harq_r);
 
   // e against ncb, decoding jobs
   logic cov_decode;
   assign cov_decode = i_start && !raw_job(i_job.opcode);
 
   wfec_ratedm_cov_e_below_ncb :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      cov_decode && 32'(i_job.e) < 32'(i_job.ncb));
-
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cov_decode && i_job.e < E_W'(i_job.ncb));
   wfec_ratedm_cov_e_at_ncb :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      cov_decode && 32'(i_job.e) == 32'(i_job.ncb));
-
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cov_decode && i_job.e == E_W'(i_job.ncb));
   wfec_ratedm_cov_e_above_ncb :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      cov_decode && 32'(i_job.e) > 32'(i_job.ncb));
-
-  // rv_start by quarter of ncb
-  logic [NCB_W+1:0] cov_rv4;
-  assign cov_rv4 = {i_job.rv_start, 2'b00};
-
-  wfec_ratedm_cov_rv_q0 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      cov_decode && 32'(cov_rv4) < 32'(i_job.ncb));
-
-  wfec_ratedm_cov_rv_q1 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      cov_decode && 32'(cov_rv4) >= 32'(i_job.ncb) && 32'(cov_rv4) < 2 * 32'(i_job.ncb));
-
-  wfec_ratedm_cov_rv_q2 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      cov_decode && 32'(cov_rv4) >= 2 * 32'(i_job.ncb) && 32'(cov_rv4) < 3 * 32'(i_job.ncb));
-
-  wfec_ratedm_cov_rv_q3 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      cov_decode && 32'(cov_rv4) >= 3 * 32'(i_job.ncb));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cov_decode && i_job.e > E_W'(i_job.ncb));
 
   // filler positions written with +31
   wfec_ratedm_cov_filler :

@@ -287,6 +287,32 @@ module wfec_ratedm_trk
   // a step never meets a write from the initialization pipeline
   wfec_ratedm_trk_step_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> !init_b_valid_r);
+
+  // start position by quarter of ncb, decoding jobs
+  logic cov_decode;
+  logic [31:0] cov_rv4;
+  logic [31:0] cov_ncb;
+  logic [1:0] cov_quarter;
+
+  assign cov_decode = i_start && i_job.opcode != OP_TC_ENC && i_job.opcode != OP_CC_ENC;
+  assign cov_rv4 = 4 * 32'(i_job.rv_start);
+  assign cov_ncb = 32'(i_job.ncb);
+
+  always_comb begin
+    cov_quarter = 2'd0;
+    if (cov_rv4 >= cov_ncb) cov_quarter = 2'd1;
+    if (cov_rv4 >= 2 * cov_ncb) cov_quarter = 2'd2;
+    if (cov_rv4 >= 3 * cov_ncb) cov_quarter = 2'd3;
+  end
+
+  wfec_ratedm_cov_rv_q0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cov_decode && cov_quarter == 2'd0);
+  wfec_ratedm_cov_rv_q1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cov_decode && cov_quarter == 2'd1);
+  wfec_ratedm_cov_rv_q2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cov_decode && cov_quarter == 2'd2);
+  wfec_ratedm_cov_rv_q3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cov_decode && cov_quarter == 2'd3);
 `endif
 
 endmodule
