@@ -578,7 +578,8 @@ module wfec_ratedm
   wfec_ratedm_cov_harq_combine :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start && harq_start);
   wfec_ratedm_cov_harq_err :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) done_r && err_r != ERR_NONE && cov_harq_r);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_r && err_r != ERR_NONE && cov_harq_r);
 
   // e against ncb, decoding jobs
   logic cov_decode;
