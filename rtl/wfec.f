@@ -4,6 +4,7 @@ rtl/wfec_ram_sp.sv
 rtl/wfec_ram_2p.sv
 rtl/wfec_fifo.sv
 rtl/wfec_fifo_ram.sv
+rtl/wfec_out_client.sv
 rtl/wfec_dma_split.sv
 rtl/wfec_dma_rdc.sv
 rtl/wfec_dma_wrc.sv
@@ -15,8 +16,12 @@ rtl/wfec_ctrl_fetch.sv
 rtl/wfec_ctrl_admit.sv
 rtl/wfec_ctrl_seq.sv
 rtl/wfec_ctrl.sv
+rtl/wfec_ratedm_client.sv
+rtl/wfec_ratedm_trk.sv
 rtl/wfec_ratedm_wcb.sv
+rtl/wfec_ratedm_grp.sv
 rtl/wfec_ratedm_raw.sv
+rtl/wfec_ratedm_read.sv
 rtl/wfec_ratedm_out.sv
 rtl/wfec_ratedm.sv
 rtl/wfec_llr_buf.sv
