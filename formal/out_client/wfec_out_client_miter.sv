@@ -18,17 +18,17 @@ module wfec_out_client_miter
 );
 
   typedef struct packed {
-    logic          done;
-    stage_result_t result;
-    logic          busy;
-    wb_state_e     state;
-    logic          launch;
-    logic [K_W-1:0] k;
-    logic          out_req_valid;
-    dma_req_t      out_req;
-    logic          out_beat_valid;
+    logic              done;
+    stage_result_t     result;
+    logic              busy;
+    wb_state_e         state;
+    logic              launch;
+    logic [K_W-1:0]    k;
+    logic              out_req_valid;
+    dma_req_t          out_req;
+    logic              out_beat_valid;
     logic [AXI_DW-1:0] out_beat;
-    logic          out_flush;
+    logic              out_flush;
   } client_out_t;
 
   client_out_t gold;

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the mutated copy of one mutant table row into a build folder."""
+"""Writes the mutated copies of one mutant table row into a build folder."""
 import argparse
 import re
 import sys
@@ -60,6 +60,16 @@ def main():
     index = apply_row(lines, row)
     args.out.mkdir(parents=True, exist_ok=True)
     (args.out / f'{module}_{args.row}.sv').write_text(renamed(lines, module, f'{module}_{args.row}'))
+
+    # Verilator cuts the start of a part select to the index width of the vector, so a start
+    # past the top of i_bits wraps round. The second copy spells that out as a modulo.
+    select = "i_bits[AXI_DW*32'(index[BEAT_W-1:0])+:AXI_DW]"
+    if select not in lines[index]:
+        sys.exit(f"{args.row}: the mutated line has no out-of-range select to resolve")
+    lines[index] = lines[index].replace(select,
+                                        "i_bits[(AXI_DW*32'(index[BEAT_W-1:0]))%CC_KMAX+:AXI_DW]")
+    (args.out / f'{module}_{args.row}_read.sv').write_text(
+        renamed(lines, module, f'{module}_{args.row}_read'))
     print(f"{args.row}: {row['file']} line {index + 1}")
 
 

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Proof that mutant m34 of wfec_vit_wb matches the original at every port.
-# Usage: bash formal/vit_wb/run.sh BUILD_DIR, exit status 0 only when the proof passes.
+# Usage: bash formal/vit_wb/run.sh BUILD_DIR, exit status 0 only when every step passes.
 set -euo pipefail
 
 if [ $# -ne 1 ]; then
@@ -22,14 +22,14 @@ step() {
   echo "vit_wb: $* ($((SECONDS - start)) s)"
 }
 
-# miter of the original and one mutated copy, a proof by k-induction or a bounded search
+# miter of the original and the mutated copies, a proof by k-induction or a bounded search
 solve() {
-  local name="$1" mutant="$2" mode="$3" depth="$4"
+  local name="$1" mutant="$2" mode="$3" depth="$4" defines="$5"
   local dir="${build}/${name}"
   rm -rf "${dir}"
   mkdir -p "${dir}"
   cp "${rtl}/wfec_pkg.sv" "${rtl}/wfec_out_client.sv" "${rtl}/${unit}.sv" \
-    "${here}/${unit}_miter.sv" "${dir}/"
+    "${build}/src/${unit}_${row}_read.sv" "${here}/${unit}_miter.sv" "${dir}/"
   cp "${mutant}" "${dir}/${unit}_${row}.sv"
   cat > "${dir}/miter.sby" <<SBY
 [options]
@@ -40,7 +40,7 @@ depth ${depth}
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS wfec_pkg.sv wfec_out_client.sv ${unit}.sv ${unit}_${row}.sv ${unit}_miter.sv --top ${unit}_miter
+read_slang -DSYNTHESIS ${defines} wfec_pkg.sv wfec_out_client.sv ${unit}.sv ${unit}_${row}.sv ${unit}_${row}_read.sv ${unit}_miter.sv --top ${unit}_miter
 prep -top ${unit}_miter
 
 [files]
@@ -48,6 +48,7 @@ wfec_pkg.sv
 wfec_out_client.sv
 ${unit}.sv
 ${unit}_${row}.sv
+${unit}_${row}_read.sv
 ${unit}_miter.sv
 SBY
   (cd "${dir}" && timeout 600 sby -f -j 2 --prefix "${dir}/miter" miter.sby) \
@@ -59,8 +60,28 @@ step "mutant ${row} from dv/mutants/table.tsv"
 rm -rf "${build}/src"
 python3 "${here}/make_mutant.py" "${row}" "${build}/src"
 
-step "miter proof"
-solve proof "${build}/src/${unit}_${row}.sv" prove 4
+# Verilator reads the out-of-range select of the row as the second copy spells it
+step "Verilator reading of the mutated select"
+rm -rf "${build}/read"
+verilator --binary -DSYNTHESIS -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --timescale 1ns/1ps \
+  -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0' --build-jobs 2 \
+  -Mdir "${build}/read" -o sim --top-module ${unit}_read_tb \
+  "${rtl}/wfec_pkg.sv" "${rtl}/wfec_out_client.sv" "${build}/src/${unit}_${row}.sv" \
+  "${build}/src/${unit}_${row}_read.sv" "${here}/${unit}_read_tb.sv" > "${build}/read.log" 2>&1
+"${build}/read/sim" | tee "${build}/read.run"
+grep -q '^RESULT PASS' "${build}/read.run"
+
+# as Verilator reads it, with no rule on the inputs
+step "miter proof of the copy as Verilator reads it"
+solve proof_read "${build}/src/${unit}_${row}.sv" prove 4 -DWFEC_VERILATOR_READ
+if ! grep -q 'DONE (PASS' "${build}/proof_read.log"; then
+  echo "vit_wb: proof did not pass, see ${build}/proof_read.log"
+  exit 1
+fi
+
+# as written, for any reading of the select, with K of a job taken from 1 to CC_KMAX
+step "miter proof of the copy as written"
+solve proof "${build}/src/${unit}_${row}.sv" prove 4 ""
 if ! grep -q 'DONE (PASS' "${build}/proof.log"; then
   echo "vit_wb: proof did not pass, see ${build}/proof.log"
   exit 1
@@ -74,7 +95,7 @@ if cmp -s "${build}/src/${unit}_${row}.sv" "${build}/src/${unit}_${row}_control.
   echo "vit_wb: the visible fault was not applied"
   exit 1
 fi
-solve control "${build}/src/${unit}_${row}_control.sv" bmc 12
+solve control "${build}/src/${unit}_${row}_control.sv" bmc 12 ""
 output_line=$(grep -n 'assert (gold == mutant)' "${here}/${unit}_miter.sv" | cut -d: -f1)
 if ! grep -q 'DONE (FAIL' "${build}/control.log" ||
   ! grep -q "failed assertion .*_miter.sv:${output_line}\." "${build}/control.log"; then

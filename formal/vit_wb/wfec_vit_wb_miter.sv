@@ -52,7 +52,14 @@ module wfec_vit_wb_miter
       .o_out_flush     (gold.out_flush)
   );
 
-  wfec_vit_wb_m34 u_mutant (
+  // the mutant as written, or as Verilator reads it
+`ifdef WFEC_VERILATOR_READ
+  `define WFEC_MUTANT wfec_vit_wb_m34_read
+`else
+  `define WFEC_MUTANT wfec_vit_wb_m34
+`endif
+
+  `WFEC_MUTANT u_mutant (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_start         (i_start),
@@ -74,34 +81,31 @@ module wfec_vit_wb_miter
       .o_out_flush     (mutant.out_flush)
   );
 
+  `undef WFEC_MUTANT
+
   logic init_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
   end
 
-  // Both copies power up in the same state. A start in the reset cycle loads the job registers,
-  // which have no reset, by the power-up state.
+  // reset first, the two copies powering up in any state
   always_comb begin
-    if (init_r) begin
-      assume (!i_rst_n);
-      assume (u_gold.u_client.state_r == u_mutant.u_client.state_r);
-      assume (u_gold.u_client.k_r == u_mutant.u_client.k_r);
-      assume (u_gold.u_client.out_addr_r == u_mutant.u_client.out_addr_r);
-      assume (u_gold.beat_r == u_mutant.beat_r);
-    end
+    if (init_r) assume (!i_rst_n);
   end
 
   // A job taken has K from 1 to CC_KMAX. Admission already limits a convolutional job to CC_KMIN
   // to CC_KMAX and wfec_vit asserts that range at its start. With K of 0 or above CC_KMAX the beat
   // count wraps, the stream runs on past the block, and the two selects read different bits.
+`ifndef WFEC_VERILATOR_READ
   always_comb begin
     if (i_start && u_gold.state_r == WB_IDLE) begin
       assume (32'(i_job.k) >= 1 && 32'(i_job.k) <= CC_KMAX);
     end
   end
+`endif
 
-  // same state, the job in range, and the beat index within the block
+  // same state in both copies
   always_comb begin
     if (!init_r) begin
       assert (u_gold.u_client.state_r == u_mutant.u_client.state_r);
@@ -115,6 +119,14 @@ module wfec_vit_wb_miter
       if (u_gold.state_r != WB_IDLE) begin
         assert (u_gold.u_client.k_r == u_mutant.u_client.k_r);
         assert (u_gold.u_client.out_addr_r == u_mutant.u_client.out_addr_r);
+      end
+    end
+  end
+
+`ifndef WFEC_VERILATOR_READ
+  always_comb begin
+    if (!init_r) begin
+      if (u_gold.state_r != WB_IDLE) begin
         assert (32'(u_gold.u_client.k_r) >= 1 && 32'(u_gold.u_client.k_r) <= CC_KMAX);
       end
       if (u_gold.state_r == WB_STREAM) begin
@@ -130,6 +142,7 @@ module wfec_vit_wb_miter
       assert (!u_mutant.beat_index_r[BEAT_W-1]);
     end
   end
+`endif
 
   // every output
   always_comb begin
