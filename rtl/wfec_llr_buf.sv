@@ -26,6 +26,7 @@ module wfec_llr_buf
   logic [RAM_RD_LAT-1:0] exec_half_r;
   logic port_active;
   logic exec_active;
+  logic exec_read;
 
   // port multiplexers
   always_comb begin
@@ -97,9 +98,11 @@ module wfec_llr_buf
   always_comb begin
     port_active = 1'b0;
     exec_active = 1'b0;
+    exec_read   = 1'b0;
     for (int r = 0; r < LLR_RAMS; r++) begin
       port_active |= i_port_req[r].en;
       exec_active |= i_exec_req[r].en;
+      exec_read |= i_exec_req[r].en && !i_exec_req[r].we;
     end
   end
 
@@ -107,6 +110,10 @@ module wfec_llr_buf
   wfec_llr_buf_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (port_active && exec_active) |-> (i_port_half != i_exec_half));
+
+  // formal/llr_buf assumes this rule for the users of the buffer
+  wfec_llr_buf_exec_half_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_read |=> $stable(i_exec_half));
 `endif
 
 endmodule

@@ -86,19 +86,19 @@ module wfec_llr_buf_miter
     for (genvar r = 0; r < LLR_RAMS; r++) begin : g_ram
       always_comb begin
         if (init_r) begin
-          assume (u_gold.g_half[h].g_ram[r].u_ram.out_r ==
-                  u_mutant.g_half[h].g_ram[r].u_ram.out_r);
-          assume (u_gold.g_half[h].g_ram[r].u_ram.array_q ==
-                  u_mutant.g_half[h].g_ram[r].u_ram.array_q);
+          assume (u_gold.g_half[h].g_ram[r].u_ram.u_tile.out_r ==
+                  u_mutant.g_half[h].g_ram[r].u_ram.u_tile.out_r);
+          assume (u_gold.g_half[h].g_ram[r].u_ram.u_tile.array_q ==
+                  u_mutant.g_half[h].g_ram[r].u_ram.u_tile.array_q);
           for (int w = 0; w < LLR_WORDS; w++) begin
             assume (u_gold.g_half[h].g_ram[r].u_ram.g_flops.mem[w] ==
                     u_mutant.g_half[h].g_ram[r].u_ram.g_flops.mem[w]);
           end
         end else begin
-          assert (u_gold.g_half[h].g_ram[r].u_ram.out_r ==
-                  u_mutant.g_half[h].g_ram[r].u_ram.out_r);
-          assert (u_gold.g_half[h].g_ram[r].u_ram.array_q ==
-                  u_mutant.g_half[h].g_ram[r].u_ram.array_q);
+          assert (u_gold.g_half[h].g_ram[r].u_ram.u_tile.out_r ==
+                  u_mutant.g_half[h].g_ram[r].u_ram.u_tile.out_r);
+          assert (u_gold.g_half[h].g_ram[r].u_ram.u_tile.array_q ==
+                  u_mutant.g_half[h].g_ram[r].u_ram.u_tile.array_q);
           for (int w = 0; w < LLR_WORDS; w++) begin
             assert (u_gold.g_half[h].g_ram[r].u_ram.g_flops.mem[w] ==
                     u_mutant.g_half[h].g_ram[r].u_ram.g_flops.mem[w]);
