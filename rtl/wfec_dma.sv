@@ -109,7 +109,11 @@ module wfec_dma
     output logic                  o_hwr_done,
     output logic                  o_hwr_err,
     output logic     [       1:0] o_hwr_resp,
-    input  logic                  i_hwr_flush
+    input  logic                  i_hwr_flush,
+
+    // parity injection into the read buffers
+    input  ram_group_e i_inject_group,
+    output logic       o_inject_taken
 );
 
   // four 16-beat bursts cover the 20-cycle read latency at one beat a cycle
@@ -179,7 +183,9 @@ module wfec_dma
       .o_hrd_done       (o_hrd_done),
       .o_hrd_err        (o_hrd_err),
       .o_hrd_resp       (o_hrd_resp),
-      .i_hrd_flush      (i_hrd_flush)
+      .i_hrd_flush      (i_hrd_flush),
+      .i_inject         (i_inject_group == GRP_DMA),
+      .o_inject_taken   (o_inject_taken)
   );
 
   wfec_dma_wr #(

@@ -55,7 +55,11 @@ module wfec_dma_rd
     output logic               o_hrd_done,
     output logic               o_hrd_err,
     output logic         [1:0] o_hrd_resp,
-    input  logic               i_hrd_flush
+    input  logic               i_hrd_flush,
+
+    // parity injection into both buffers
+    input  logic i_inject,
+    output logic o_inject_taken
 );
 
   localparam int unsigned LEN_W = $clog2(AXI_MAX_BEATS);
@@ -102,6 +106,8 @@ module wfec_dma_rd
   logic rx_last;
   logic [CLIENTS-1:0] rx_valid;
   logic desc_busy;
+  logic load_inject_taken;
+  logic hrd_inject_taken;
 
   // clients
   wfec_dma_split #(
@@ -126,29 +132,31 @@ module wfec_dma_rd
       .DEPTH(LOAD_DEPTH),
       .LEN_W(LEN_W)
   ) u_load (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req_valid  (i_load_req_valid),
-      .i_req        (i_load_req),
-      .i_raw        (i_load_raw),
-      .o_req_ready  (o_load_req_ready),
-      .o_beat_valid (o_load_beat_valid),
-      .o_beat       (o_load_beat),
-      .i_beat_ready (i_load_beat_ready),
-      .o_done       (o_load_done),
-      .o_err        (o_load_err),
-      .o_resp       (o_load_resp),
-      .i_flush      (i_load_flush),
-      .o_burst_valid(burst_valid[RD_LOAD]),
-      .o_burst_addr (burst_addr[RD_LOAD]),
-      .o_burst_len  (burst_len[RD_LOAD]),
-      .o_burst_final(burst_final[RD_LOAD]),
-      .i_burst_take (take[RD_LOAD]),
-      .i_rx_valid   (rx_valid[RD_LOAD]),
-      .i_rx_data    (r_data_r),
-      .i_rx_resp    (r_resp_r),
-      .i_rx_last    (rx_last),
-      .i_rx_end     (rx_end && rx_valid[RD_LOAD])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (i_load_req_valid),
+      .i_req         (i_load_req),
+      .i_raw         (i_load_raw),
+      .o_req_ready   (o_load_req_ready),
+      .o_beat_valid  (o_load_beat_valid),
+      .o_beat        (o_load_beat),
+      .i_beat_ready  (i_load_beat_ready),
+      .o_done        (o_load_done),
+      .o_err         (o_load_err),
+      .o_resp        (o_load_resp),
+      .i_flush       (i_load_flush),
+      .i_inject      (i_inject),
+      .o_inject_taken(load_inject_taken),
+      .o_burst_valid (burst_valid[RD_LOAD]),
+      .o_burst_addr  (burst_addr[RD_LOAD]),
+      .o_burst_len   (burst_len[RD_LOAD]),
+      .o_burst_final (burst_final[RD_LOAD]),
+      .i_burst_take  (take[RD_LOAD]),
+      .i_rx_valid    (rx_valid[RD_LOAD]),
+      .i_rx_data     (r_data_r),
+      .i_rx_resp     (r_resp_r),
+      .i_rx_last     (rx_last),
+      .i_rx_end      (rx_end && rx_valid[RD_LOAD])
   );
 
   // harq bytes are stored sign-extended and pass unchanged
@@ -156,30 +164,34 @@ module wfec_dma_rd
       .DEPTH(HRD_DEPTH),
       .LEN_W(LEN_W)
   ) u_hrd (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req_valid  (i_hrd_req_valid),
-      .i_req        (i_hrd_req),
-      .i_raw        (1'b1),
-      .o_req_ready  (o_hrd_req_ready),
-      .o_beat_valid (o_hrd_beat_valid),
-      .o_beat       (o_hrd_beat),
-      .i_beat_ready (i_hrd_beat_ready),
-      .o_done       (o_hrd_done),
-      .o_err        (o_hrd_err),
-      .o_resp       (o_hrd_resp),
-      .i_flush      (i_hrd_flush),
-      .o_burst_valid(burst_valid[RD_HRD]),
-      .o_burst_addr (burst_addr[RD_HRD]),
-      .o_burst_len  (burst_len[RD_HRD]),
-      .o_burst_final(burst_final[RD_HRD]),
-      .i_burst_take (take[RD_HRD]),
-      .i_rx_valid   (rx_valid[RD_HRD]),
-      .i_rx_data    (r_data_r),
-      .i_rx_resp    (r_resp_r),
-      .i_rx_last    (rx_last),
-      .i_rx_end     (rx_end && rx_valid[RD_HRD])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (i_hrd_req_valid),
+      .i_req         (i_hrd_req),
+      .i_raw         (1'b1),
+      .o_req_ready   (o_hrd_req_ready),
+      .o_beat_valid  (o_hrd_beat_valid),
+      .o_beat        (o_hrd_beat),
+      .i_beat_ready  (i_hrd_beat_ready),
+      .o_done        (o_hrd_done),
+      .o_err         (o_hrd_err),
+      .o_resp        (o_hrd_resp),
+      .i_flush       (i_hrd_flush),
+      .i_inject      (i_inject),
+      .o_inject_taken(hrd_inject_taken),
+      .o_burst_valid (burst_valid[RD_HRD]),
+      .o_burst_addr  (burst_addr[RD_HRD]),
+      .o_burst_len   (burst_len[RD_HRD]),
+      .o_burst_final (burst_final[RD_HRD]),
+      .i_burst_take  (take[RD_HRD]),
+      .i_rx_valid    (rx_valid[RD_HRD]),
+      .i_rx_data     (r_data_r),
+      .i_rx_resp     (r_resp_r),
+      .i_rx_last     (rx_last),
+      .i_rx_end      (rx_end && rx_valid[RD_HRD])
   );
+
+  assign o_inject_taken = load_inject_taken || hrd_inject_taken;
 
   // address channel, round robin over descriptor, load and harq read
   wfec_dma_arb #(

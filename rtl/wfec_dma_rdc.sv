@@ -19,6 +19,8 @@ module wfec_dma_rdc
     output logic               o_err,
     output logic         [1:0] o_resp,
     input  logic               i_flush,
+    input  logic               i_inject,
+    output logic               o_inject_taken,
 
     // burst issue
     output logic              o_burst_valid,
@@ -111,7 +113,7 @@ module wfec_dma_rdc
       .i_clear (flush),
       .i_push  (push),
       .i_wdata ({rx_tag, rx_word}),
-      .i_inject(1'b0),
+      .i_inject(i_inject),
       .i_pop   (pop),
       .o_rdata ({beat_tag, o_beat.data}),
       .o_rerr  (beat_parity),
@@ -119,6 +121,8 @@ module wfec_dma_rdc
       .o_full  (data_full),
       .o_count (data_count)
   );
+
+  assign o_inject_taken = i_inject && push;
 
   // deliver, a parity error is an error beat with the response it was stored with
   assign o_beat_valid = !data_empty && !flushing_r;

@@ -245,6 +245,12 @@ package wfec_pkg;
     logic [1:0] resp;
   } dma_rd_beat_t;
 
+  // a read buffer marks a word read with bad parity as an error with an OKAY or EXOKAY
+  // response, which no AXI error response can be
+  function automatic logic dma_parity_err(input logic err, input logic resp_error_bit);
+    return err && !resp_error_bit;
+  endfunction
+
   // turbo step passed into the SISO with its write-back tag
   typedef struct packed {
     logic [LANES-1:0][LLR_W-1:0] sys;

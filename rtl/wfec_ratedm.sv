@@ -95,6 +95,7 @@ module wfec_ratedm
   logic src_valid;
   logic [AXI_DW-1:0] src_data;
   logic src_err;
+  logic src_parity;
   logic [SLOTS-1:0][LLR_W-1:0] src_value;
 
   // encoder bits
@@ -208,11 +209,13 @@ module wfec_ratedm
   assign src_valid = harq_pass_r ? i_hrd_beat_valid : i_load_beat_valid;
   always_comb begin
     if (harq_pass_r) begin
-      src_data = i_hrd_beat.data;
-      src_err  = i_hrd_beat.err;
+      src_data   = i_hrd_beat.data;
+      src_err    = i_hrd_beat.err;
+      src_parity = dma_parity_err(i_hrd_beat.err, i_hrd_beat.resp[1]);
     end else begin
-      src_data = i_load_beat.data;
-      src_err  = i_load_beat.err;
+      src_data   = i_load_beat.data;
+      src_err    = i_load_beat.err;
+      src_parity = dma_parity_err(i_load_beat.err, i_load_beat.resp[1]);
     end
   end
 
@@ -341,15 +344,21 @@ module wfec_ratedm
     done_nxt       = 1'b0;
 
     if (i_load_done) begin
-      if (i_load_err && (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_LOAD))
-      begin
+      if (dma_parity_err(i_load_err, i_load_resp[1]) && err_r == ERR_NONE) begin
+        err_nxt        = ERR_PARITY;
+        err_detail_nxt = 8'(GRP_DMA);
+      end else if (i_load_err && !dma_parity_err(i_load_err, i_load_resp[1]) &&
+                   (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_LOAD)) begin
         err_nxt        = ERR_BUS;
         err_detail_nxt = {2'b00, i_load_resp, CLI_LOAD};
       end
     end
     if (i_hrd_done) begin
-      if (i_hrd_err &&
-          (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_HARQ_RD)) begin
+      if (dma_parity_err(i_hrd_err, i_hrd_resp[1]) && err_r == ERR_NONE) begin
+        err_nxt        = ERR_PARITY;
+        err_detail_nxt = 8'(GRP_DMA);
+      end else if (i_hrd_err && !dma_parity_err(i_hrd_err, i_hrd_resp[1]) &&
+                   (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_HARQ_RD)) begin
         err_nxt        = ERR_BUS;
         err_detail_nxt = {2'b00, i_hrd_resp, CLI_HARQ_RD};
       end
@@ -406,8 +415,13 @@ module wfec_ratedm
           err_detail_nxt = 8'(GRP_LLR_SYS) + 8'(parity_ram);
         end else if ((beat_err && gen_valid || raw_beat_err) && !(i_load_done && i_load_err) &&
                      !(i_hrd_done && i_hrd_err)) begin
-          err_nxt        = ERR_BUS;
-          err_detail_nxt = {4'd0, harq_pass_r ? CLI_HARQ_RD : CLI_LOAD};
+          if (src_parity) begin
+            err_nxt        = ERR_PARITY;
+            err_detail_nxt = 8'(GRP_DMA);
+          end else begin
+            err_nxt        = ERR_BUS;
+            err_detail_nxt = {4'd0, harq_pass_r ? CLI_HARQ_RD : CLI_LOAD};
+          end
         end
       end
     end

@@ -145,11 +145,11 @@ module wfec_top
   logic step_valid, siso_out_valid, siso_parity_err;
   siso_in_t step;
   step_tag_t step_tag, siso_out_tag;
-  siso_out_t siso_out;
+  siso_out_t  siso_out;
 
   // parity injection
   ram_group_e inject_group;
-  logic inject_buf, inject_siso, inject_iter, inject_vit;
+  logic inject_buf, inject_siso, inject_iter, inject_vit, inject_dma;
 
   wfec_ctrl u_ctrl (
       .i_clk            (i_clk),
@@ -204,7 +204,7 @@ module wfec_top
       .i_wb_done        (wb_done),
       .i_wb_result      (wb_result),
       .o_inject_group   (inject_group),
-      .i_inject_taken   (inject_buf | inject_siso | inject_iter | inject_vit)
+      .i_inject_taken   (inject_buf | inject_siso | inject_iter | inject_vit | inject_dma)
   );
 
   wfec_dma u_dma (
@@ -300,7 +300,9 @@ module wfec_top
       .o_hwr_done       (hwr_done),
       .o_hwr_err        (hwr_err),
       .o_hwr_resp       (hwr_resp),
-      .i_hwr_flush      (hwr_flush)
+      .i_hwr_flush      (hwr_flush),
+      .i_inject_group   (inject_group),
+      .o_inject_taken   (inject_dma)
   );
 
   // output stream owners are idle at zero, so the stream is their OR
