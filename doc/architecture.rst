@@ -80,6 +80,61 @@ responses of its outstanding bursts and then report done. A job rejected at
 admission uses no step and makes no RAM access or bus transfer, but still
 completes in its place in ring order.
 
+Controller
+----------
+
+``wfec_ctrl`` only connects its parts. Each part is its own module.
+
+====================  =========================================================
+module                contents
+====================  =========================================================
+``wfec_ctrl_regs``    APB decode and read data, ring pointers and their
+                      arithmetic, interrupt status, enable and output,
+                      watchdog limit, parity injection
+``wfec_ctrl_fetch``   descriptor prefetch of up to four entries, descriptor bus
+                      errors, abort and drain limit of fetched entries
+``wfec_ctrl_admit``   field decode, admission checks, interleaver check
+``wfec_ctrl_seq``     Load, Execute and Write-back over the two buffer halves,
+                      watchdog, abort and drain limit of jobs in a step
+``wfec_ctrl_cpl``     four-entry record buffer and completion writer
+``wfec_ctrl_halt``    halt state and ``FATAL_INFO``, ``FATAL_ADDR``
+====================  =========================================================
+
+A job takes a record buffer entry when admission pops it from the prefetch
+queue. The entry is filled when the record forms, which can be out of order
+between admission and the two halves. The completion writer always takes the
+oldest entry, so records still leave in ring order. ``phase`` is added when the
+record is written, from the ``CPL_TAIL`` wrap bit.
+
+An ``ABORT`` write is offered to the prefetch queue, admission and both halves
+in the same cycle. Because the jobs in flight have distinct ring indices, at
+most one of them takes it, and abort miss is set when none does. The write also
+holds admission and step moves for that cycle, so a job never passes from one
+part to the next while the abort is decided.
+
+A halt starts on a completion write error or on a drain limit in the prefetch
+queue or a half. It is reported at once. The parts stop, and once every unit
+has answered and the completion writer is idle, the prefetch queue and the
+record buffer are cleared.
+
+The assertion sections check the ring order at the ports of ``wfec_ctrl``
+against their own counts of descriptor reads and completion writes, and the
+abort and completion bounds of the formal proof. The bounds count only cycles
+in which the oldest job waits for the controller, so they hold with any bus and
+unit latency. Cycles are not counted while a bus client owes a handshake or a
+response, the interleaver check runs, a stopped job waits for its units (abort
+bound) or any unit runs (completion bound), the completion ring is full, an
+``ABORT`` write is taking place, or the engine halts.
+
+==================  ========  =================================================
+bound               cycles    from
+==================  ========  =================================================
+abort               30        the aborted job being the oldest to its record
+                              being written
+completion          64        one completion write to the next while jobs are
+                              in flight
+==================  ========  =================================================
+
 Memories
 --------
 

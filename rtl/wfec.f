@@ -9,6 +9,9 @@ rtl/wfec_dma.sv
 rtl/wfec_ctrl_fetch.sv
 rtl/wfec_ctrl_admit.sv
 rtl/wfec_ctrl_seq.sv
+rtl/wfec_ctrl_regs.sv
+rtl/wfec_ctrl_halt.sv
+rtl/wfec_ctrl_cpl.sv
 rtl/wfec_ctrl.sv
 rtl/wfec_ratedm_wcb.sv
 rtl/wfec_ratedm_raw.sv

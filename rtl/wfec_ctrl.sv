@@ -76,73 +76,36 @@ module wfec_ctrl
   localparam int unsigned ROB_W = $clog2(ROB_DEPTH);
   localparam int unsigned HALVES = 2;
   localparam int unsigned L_W = 4;
-  localparam logic [L_W-1:0] RING_LOG2_RESET = L_W'(RING_MAX_LOG2);
-  localparam int unsigned DESC_LSB = $clog2(DESC_BYTES);
-  localparam int unsigned CPL_LSB = $clog2(CPL_BYTES);
-  localparam int unsigned IRQ_W = 3;
-  localparam int unsigned INJECT_W = 4;
   localparam int unsigned ABORT_W = 8;
-  localparam logic [3:0] STRB_ALL = 4'b1111;
 
-  // apb ready after reset
-  logic pready_arm_r, pready_r;
-
-  // registers
-  logic enable_r, enable_nxt;
-  logic [AXI_AW-1:DESC_LSB] desc_base_r, desc_base_nxt;
-  logic [AXI_AW-1:CPL_LSB] cpl_base_r, cpl_base_nxt;
-  logic [L_W-1:0] ring_log2_r, ring_log2_nxt;
-  logic [PTR_W-1:0] desc_tail_r, desc_tail_nxt;
-  logic [PTR_W-1:0] desc_head_r, desc_head_nxt;
-  logic [PTR_W-1:0] cpl_head_r, cpl_head_nxt;
-  logic [PTR_W-1:0] cpl_tail_r, cpl_tail_nxt;
-  logic irq_fatal_r, irq_fatal_nxt;
-  logic irq_miss_r, irq_miss_nxt;
-  logic [IRQ_W-1:0] irq_enable_r, irq_enable_nxt;
-  logic [31:0] wdog_limit_r, wdog_limit_nxt;
-  logic [INJECT_W-1:0] inject_r, inject_nxt;
-  fatal_cause_e fatal_cause_r, fatal_cause_nxt;
-  logic [PTR_W-1:0] fatal_ptr_r, fatal_ptr_nxt;
-  logic [AXI_AW-1:0] fatal_addr_r, fatal_addr_nxt;
-  logic halting_r, halting_nxt;
-  logic halted_r, halted_nxt;
-  logic irq_r;
-
-  // ring arithmetic
+  // ring state
+  logic wr_ring_size, wr_abort;
+  logic [L_W-1:0] ring_log2;
   logic [PTR_W-1:0] ring_size, ptr_mask;
   logic [TAG_W-1:0] index_mask;
+  logic [PTR_W-1:0] desc_head, cpl_head, cpl_tail;
   logic [PTR_W-1:0] jobs_in_flight, cpl_used;
-  logic cpl_space, fetch_ok, busy;
-  logic [AXI_AW-1:0] head_addr;
-
-  // apb decode
-  logic apb_access, apb_write, apb_read, apb_err, strb_bad;
-  logic ring_cfg_ok, ring_log2_ok, tail_ok, head_ok;
-  logic [ PTR_W-1:0] wr_ptr;
-  logic [APB_DW-1:0] read_data;
-  logic wr_ctrl, wr_desc_base, wr_cpl_base, wr_ring_size, wr_desc_tail, wr_cpl_head;
-  logic wr_irq_status, wr_irq_enable, wr_wdog, wr_abort, wr_inject;
+  logic cpl_space;
+  logic [AXI_AW-1:0] desc_base, cpl_base, tail_addr;
+  logic [31:0] wdog_limit;
   logic abort_miss;
 
-  // record buffer
-  logic [ROB_DEPTH-1:0] rob_valid_r, rob_valid_nxt;
-  logic [ROB_DEPTH-1:0] rob_formed_r, rob_formed_nxt;
-  cpl_t rob_rec_r[ROB_DEPTH], rob_rec_nxt[ROB_DEPTH];
-  logic [ROB_W:0] rob_head_r, rob_head_nxt;
-  logic [ROB_W:0] rob_tail_r, rob_tail_nxt;
-  logic rob_room, rob_ready;
-  cpl_t rec_out;
-
   // completion writer
-  cpl_state_e cw_state_r, cw_state_nxt;
-  logic [AXI_AW-1:0] cw_addr_r, cw_addr_nxt;
-  logic cpl_ok, cpl_fail;
+  logic rob_room;
+  logic [ROB_W-1:0] rob_tail;
+  logic [ROB_W:0] rob_count;
+  logic cpl_ok, cpl_fail, cpl_idle;
+  logic [AXI_AW-1:0] cpl_addr;
 
   // halt
-  logic hang, halt_start, quiet, halt_done;
+  logic hang, quiet, halt_start, halt_done, halting, halted;
+  fatal_cause_e fatal_cause;
+  logic [PTR_W-1:0] fatal_ptr;
+  logic [AXI_AW-1:0] fatal_addr;
 
   // fetch
-  logic fetch_issue, fetch_req_pending, fetch_busy;
+  logic fetch_ok, fetch_issue, fetch_req_pending, fetch_busy;
+  logic [AXI_AW-1:0] head_addr;
   logic head_valid, head_formed, pop;
   desc_t head_desc;
   logic [PTR_W-1:0] head_slot;
@@ -164,341 +127,126 @@ module wfec_ctrl
   logic [HALVES-1:0] seq_rec_valid;
   logic [HALVES-1:0][ROB_W-1:0] seq_rec_index;
   cpl_t [HALVES-1:0] seq_rec;
-  logic seq_abort_hit, seq_hang, seq_busy;
-
-  function automatic logic [PTR_W-1:0] ring_dist(
-      input logic [PTR_W-1:0] from, input logic [PTR_W-1:0] to, input logic [PTR_W-1:0] mask);
-    return (to - from) & mask;
-  endfunction
-
-  // ring sizes
-  assign ring_size = PTR_W'(1) << ring_log2_r;
-  assign ptr_mask = PTR_W'(ring_size << 1) - PTR_W'(1);
-  assign index_mask = TAG_W'(ring_size - PTR_W'(1));
-  assign jobs_in_flight = ring_dist(cpl_tail_r, desc_head_r, ptr_mask);
-  assign cpl_used = ring_dist(cpl_head_r, cpl_tail_r, ptr_mask);
-  assign cpl_space = cpl_used < ring_size;
-  assign fetch_ok = enable_r && !halting_r && !halted_r && desc_head_r != desc_tail_r &&
-      jobs_in_flight < ring_size;
-  assign head_addr = {
-    desc_base_r + (AXI_AW - DESC_LSB)'(desc_head_r[TAG_W-1:0] & index_mask), DESC_LSB'(0)
-  };
-  assign busy = fetch_busy || (jobs_in_flight != '0 && !halted_r) || cw_state_r != CW_IDLE ||
-      halting_r || adm_busy;
-
-  // apb
-  assign apb_access = i_psel && i_penable && pready_r;
-  assign apb_write = apb_access && i_pwrite;
-  assign apb_read = apb_access && !i_pwrite;
-  assign strb_bad = i_pstrb != STRB_ALL;
-  assign wr_ptr = i_pwdata[PTR_W-1:0] & ptr_mask;
-  assign ring_cfg_ok = !enable_r && !busy;
-  assign ring_log2_ok = i_pwdata[L_W-1:0] != '0 && 32'(i_pwdata[L_W-1:0]) <= RING_MAX_LOG2;
-
-  // a doorbell may not pass the head that an accepted fetch is about to move
-  assign tail_ok = ring_dist(
-      desc_head_r, wr_ptr, ptr_mask
-  ) <= ring_size && !(fetch_req_pending && wr_ptr == desc_head_r);
-  assign head_ok = ring_dist(wr_ptr, cpl_tail_r, ptr_mask) <= ring_size;
-
-  always_comb begin
-    apb_err   = 1'b0;
-    read_data = '0;
-    unique case (i_paddr)
-      REG_ID: begin
-        apb_err   = i_pwrite;
-        read_data = ID_VALUE;
-      end
-      REG_STATUS: begin
-        apb_err   = i_pwrite;
-        read_data = {15'd0, jobs_in_flight, 5'd0, halted_r || halting_r, busy, enable_r};
-      end
-      REG_CTRL: begin
-        apb_err   = i_pwrite && strb_bad;
-        read_data = 32'(enable_r);
-      end
-      REG_DESC_BASE: begin
-        apb_err   = i_pwrite && (strb_bad || !ring_cfg_ok);
-        read_data = {desc_base_r, DESC_LSB'(0)};
-      end
-      REG_CPL_BASE: begin
-        apb_err   = i_pwrite && (strb_bad || !ring_cfg_ok);
-        read_data = {cpl_base_r, CPL_LSB'(0)};
-      end
-      REG_RING_SIZE: begin
-        apb_err   = i_pwrite && (strb_bad || !ring_cfg_ok || !ring_log2_ok);
-        read_data = 32'(ring_log2_r);
-      end
-      REG_DESC_TAIL: begin
-        apb_err   = i_pwrite && (strb_bad || !tail_ok);
-        read_data = 32'(desc_tail_r);
-      end
-      REG_DESC_HEAD: begin
-        apb_err   = i_pwrite;
-        read_data = 32'(desc_head_r);
-      end
-      REG_CPL_HEAD: begin
-        apb_err   = i_pwrite && (strb_bad || !head_ok);
-        read_data = 32'(cpl_head_r);
-      end
-      REG_CPL_TAIL: begin
-        apb_err   = i_pwrite;
-        read_data = 32'(cpl_tail_r);
-      end
-      REG_IRQ_STATUS: begin
-        apb_err   = i_pwrite && strb_bad;
-        read_data = 32'({irq_miss_r, irq_fatal_r, cpl_tail_r != cpl_head_r});
-      end
-      REG_IRQ_ENABLE: begin
-        apb_err   = i_pwrite && strb_bad;
-        read_data = 32'(irq_enable_r);
-      end
-      REG_WDOG_LIMIT: begin
-        apb_err   = i_pwrite && strb_bad;
-        read_data = wdog_limit_r;
-      end
-      REG_ABORT: begin
-        apb_err = i_pwrite && strb_bad;
-      end
-      REG_ERR_INJECT: begin
-        apb_err   = i_pwrite && strb_bad;
-        read_data = 32'(inject_r);
-      end
-      REG_FATAL_INFO: begin
-        apb_err   = i_pwrite;
-        read_data = {15'd0, fatal_ptr_r, 4'd0, fatal_cause_r};
-      end
-      REG_FATAL_ADDR: begin
-        apb_err   = i_pwrite;
-        read_data = fatal_addr_r;
-      end
-      default: apb_err = 1'b1;
-    endcase
-  end
-
-  assign wr_ctrl = apb_write && !apb_err && i_paddr == REG_CTRL;
-  assign wr_desc_base = apb_write && !apb_err && i_paddr == REG_DESC_BASE;
-  assign wr_cpl_base = apb_write && !apb_err && i_paddr == REG_CPL_BASE;
-  assign wr_ring_size = apb_write && !apb_err && i_paddr == REG_RING_SIZE;
-  assign wr_desc_tail = apb_write && !apb_err && i_paddr == REG_DESC_TAIL;
-  assign wr_cpl_head = apb_write && !apb_err && i_paddr == REG_CPL_HEAD;
-  assign wr_irq_status = apb_write && !apb_err && i_paddr == REG_IRQ_STATUS;
-  assign wr_irq_enable = apb_write && !apb_err && i_paddr == REG_IRQ_ENABLE;
-  assign wr_wdog = apb_write && !apb_err && i_paddr == REG_WDOG_LIMIT;
-  assign wr_abort = apb_write && !apb_err && i_paddr == REG_ABORT;
-  assign wr_inject = apb_write && !apb_err && i_paddr == REG_ERR_INJECT;
-
-  // nothing completes on the bus while reset is asserted
-  assign o_pready = pready_r && i_rst_n;
-  assign o_pslverr = apb_access && apb_err && i_rst_n;
-  assign o_prdata = (apb_read && !apb_err && i_rst_n) ? read_data : '0;
-  assign o_irq = irq_r && i_rst_n;
+  logic seq_abort_hit, seq_hang, seq_busy, seq_draining;
 
   assign abort_miss = wr_abort && !(fetch_abort_hit || adm_abort_hit || seq_abort_hit);
-
-  // halt
-  assign cpl_fail = cw_state_r == CW_RESP && i_cpl_done && i_cpl_err;
   assign hang = fetch_hang || seq_hang;
-  assign halt_start = !halting_r && !halted_r && (cpl_fail || hang);
-  assign quiet = !fetch_busy && !seq_busy && !adm_busy && cw_state_r == CW_IDLE;
-  assign halt_done = halting_r && quiet;
+  assign quiet = !fetch_busy && !seq_busy && !adm_busy && cpl_idle;
 
-  // record buffer and completion writer
-  assign rob_room = (rob_tail_r - rob_head_r) != (ROB_W + 1)'(ROB_DEPTH);
-  assign rob_ready = rob_valid_r[rob_head_r[ROB_W-1:0]] && rob_formed_r[rob_head_r[ROB_W-1:0]];
-  assign cpl_ok = cw_state_r == CW_RESP && i_cpl_done && !i_cpl_err;
+  wfec_ctrl_regs #(
+      .L_W(L_W)
+  ) u_regs (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_psel             (i_psel),
+      .i_penable          (i_penable),
+      .i_pwrite           (i_pwrite),
+      .i_paddr            (i_paddr),
+      .i_pwdata           (i_pwdata),
+      .i_pstrb            (i_pstrb),
+      .o_prdata           (o_prdata),
+      .o_pready           (o_pready),
+      .o_pslverr          (o_pslverr),
+      .o_irq              (o_irq),
+      .o_wr_ring_size     (wr_ring_size),
+      .o_wr_abort         (wr_abort),
+      .o_ring_log2        (ring_log2),
+      .o_ring_size        (ring_size),
+      .o_ptr_mask         (ptr_mask),
+      .o_index_mask       (index_mask),
+      .o_desc_head        (desc_head),
+      .o_cpl_head         (cpl_head),
+      .o_cpl_tail         (cpl_tail),
+      .o_jobs_in_flight   (jobs_in_flight),
+      .o_cpl_used         (cpl_used),
+      .o_cpl_space        (cpl_space),
+      .o_desc_base        (desc_base),
+      .o_cpl_base         (cpl_base),
+      .o_tail_addr        (tail_addr),
+      .o_fetch_ok         (fetch_ok),
+      .o_head_addr        (head_addr),
+      .i_fetch_issue      (fetch_issue),
+      .i_fetch_req_pending(fetch_req_pending),
+      .i_fetch_busy       (fetch_busy),
+      .i_cpl_ok           (cpl_ok),
+      .i_cpl_idle         (cpl_idle),
+      .i_adm_busy         (adm_busy),
+      .i_abort_miss       (abort_miss),
+      .i_halt_start       (halt_start),
+      .i_halting          (halting),
+      .i_halted           (halted),
+      .i_fatal_cause      (fatal_cause),
+      .i_fatal_ptr        (fatal_ptr),
+      .i_fatal_addr       (fatal_addr),
+      .o_wdog_limit       (wdog_limit),
+      .o_inject_group     (o_inject_group),
+      .i_inject_taken     (i_inject_taken)
+  );
 
-  always_comb begin
-    rec_out = rob_rec_r[rob_head_r[ROB_W-1:0]];
-    rec_out.phase = !cpl_tail_r[ring_log2_r];
-  end
+  wfec_ctrl_halt u_halt (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cpl_fail   (cpl_fail),
+      .i_cpl_addr   (cpl_addr),
+      .i_hang       (hang),
+      .i_quiet      (quiet),
+      .i_cpl_tail   (cpl_tail),
+      .i_restart    (wr_ring_size),
+      .o_halt_start (halt_start),
+      .o_halt_done  (halt_done),
+      .o_halting    (halting),
+      .o_halted     (halted),
+      .o_fatal_cause(fatal_cause),
+      .o_fatal_ptr  (fatal_ptr),
+      .o_fatal_addr (fatal_addr)
+  );
 
-  always_comb begin
-    cw_state_nxt = cw_state_r;
-    cw_addr_nxt  = cw_addr_r;
-    unique case (cw_state_r)
-      CW_IDLE: begin
-        if (rob_ready && cpl_space && !halting_r && !halted_r && !halt_start) begin
-          cw_state_nxt = CW_REQ;
-          cw_addr_nxt = {
-            cpl_base_r + (AXI_AW - CPL_LSB)'(cpl_tail_r[TAG_W-1:0] & index_mask), CPL_LSB'(0)
-          };
-        end
-      end
-      CW_REQ:  if (i_cpl_req_ready) cw_state_nxt = CW_LOW;
-      CW_LOW:  if (i_cpl_beat_ready) cw_state_nxt = CW_HIGH;
-      CW_HIGH: if (i_cpl_beat_ready) cw_state_nxt = CW_RESP;
-      CW_RESP: if (i_cpl_done) cw_state_nxt = CW_IDLE;
-      default: cw_state_nxt = CW_IDLE;
-    endcase
-  end
-
-  assign o_cpl_req_valid = cw_state_r == CW_REQ;
-  assign o_cpl_req.addr = cw_addr_r;
-  assign o_cpl_req.bytes = BYTES_W'(CPL_BYTES);
-  assign o_cpl_beat_valid = cw_state_r == CW_LOW || cw_state_r == CW_HIGH;
-  assign o_cpl_beat = cw_state_r == CW_HIGH ? rec_out[2*AXI_DW-1:AXI_DW] : rec_out[AXI_DW-1:0];
-
-  // a completion write is never abandoned, a halt waits for its response
-  assign o_cpl_flush = 1'b0;
-
-  always_comb begin
-    rob_valid_nxt = rob_valid_r;
-    rob_formed_nxt = rob_formed_r;
-    rob_rec_nxt = rob_rec_r;
-    rob_head_nxt = rob_head_r;
-    rob_tail_nxt = rob_tail_r;
-
-    if (pop) begin
-      rob_valid_nxt[rob_tail_r[ROB_W-1:0]] = 1'b1;
-      rob_formed_nxt[rob_tail_r[ROB_W-1:0]] = 1'b0;
-      rob_tail_nxt = rob_tail_r + (ROB_W + 1)'(1);
-    end
-    if (adm_rec_valid) begin
-      rob_formed_nxt[adm_rec_index] = 1'b1;
-      rob_rec_nxt[adm_rec_index] = adm_rec;
-    end
-    for (int h = 0; h < HALVES; h++) begin
-      if (seq_rec_valid[h]) begin
-        rob_formed_nxt[seq_rec_index[h]] = 1'b1;
-        rob_rec_nxt[seq_rec_index[h]] = seq_rec[h];
-      end
-    end
-    if (cpl_ok) begin
-      rob_valid_nxt[rob_head_r[ROB_W-1:0]] = 1'b0;
-      rob_formed_nxt[rob_head_r[ROB_W-1:0]] = 1'b0;
-      rob_head_nxt = rob_head_r + (ROB_W + 1)'(1);
-    end
-
-    if (halt_done) begin
-      rob_valid_nxt  = '0;
-      rob_formed_nxt = '0;
-      rob_head_nxt   = '0;
-      rob_tail_nxt   = '0;
-    end
-  end
-
-  // register updates
-  always_comb begin
-    enable_nxt = wr_ctrl ? i_pwdata[0] : enable_r;
-    desc_base_nxt = wr_desc_base ? i_pwdata[AXI_AW-1:DESC_LSB] : desc_base_r;
-    cpl_base_nxt = wr_cpl_base ? i_pwdata[AXI_AW-1:CPL_LSB] : cpl_base_r;
-    irq_enable_nxt = wr_irq_enable ? i_pwdata[IRQ_W-1:0] : irq_enable_r;
-    wdog_limit_nxt = wr_wdog ? i_pwdata : wdog_limit_r;
-    ring_log2_nxt = ring_log2_r;
-    desc_tail_nxt = wr_desc_tail ? wr_ptr : desc_tail_r;
-    cpl_head_nxt = wr_cpl_head ? wr_ptr : cpl_head_r;
-    desc_head_nxt = fetch_issue ? (desc_head_r + PTR_W'(1)) & ptr_mask : desc_head_r;
-    cpl_tail_nxt = cpl_ok ? (cpl_tail_r + PTR_W'(1)) & ptr_mask : cpl_tail_r;
-    halting_nxt = halting_r;
-    halted_nxt = halted_r;
-    fatal_cause_nxt = fatal_cause_r;
-    fatal_ptr_nxt = fatal_ptr_r;
-    fatal_addr_nxt = fatal_addr_r;
-
-    // a firmware write loses to a hardware event in the same cycle
-    irq_fatal_nxt = irq_fatal_r && !(wr_irq_status && i_pwdata[IRQ_FATAL]);
-    irq_miss_nxt = irq_miss_r && !(wr_irq_status && i_pwdata[IRQ_ABORT_MISS]);
-    if (abort_miss) irq_miss_nxt = 1'b1;
-
-    // a write that meets the injection takes effect on a later write
-    inject_nxt = inject_r;
-    if (i_inject_taken) inject_nxt = '0;
-    if (wr_inject) inject_nxt = i_pwdata[INJECT_W-1:0];
-
-    // a hung slave may never let the halt drain, so the halt is reported when it starts
-    if (halt_start) begin
-      halting_nxt = 1'b1;
-      if (cpl_fail) fatal_addr_nxt = cw_addr_r;
-      irq_fatal_nxt = 1'b1;
-      fatal_cause_nxt = cpl_fail ? FATAL_CPL_WRITE : FATAL_BUS_HANG;
-      fatal_ptr_nxt = cpl_tail_r;
-    end
-    if (halt_done) begin
-      halting_nxt = 1'b0;
-      halted_nxt = 1'b1;
-      fatal_ptr_nxt = cpl_tail_r;
-    end
-
-    if (wr_ring_size) begin
-      ring_log2_nxt = i_pwdata[L_W-1:0];
-      desc_tail_nxt = '0;
-      desc_head_nxt = '0;
-      cpl_head_nxt = '0;
-      cpl_tail_nxt = '0;
-      halted_nxt = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pready_arm_r <= 1'b0;
-      pready_r <= 1'b0;
-      enable_r <= 1'b0;
-      desc_base_r <= '0;
-      cpl_base_r <= '0;
-      ring_log2_r <= RING_LOG2_RESET;
-      desc_tail_r <= '0;
-      desc_head_r <= '0;
-      cpl_head_r <= '0;
-      cpl_tail_r <= '0;
-      irq_fatal_r <= 1'b0;
-      irq_miss_r <= 1'b0;
-      irq_enable_r <= '0;
-      wdog_limit_r <= '0;
-      inject_r <= '0;
-      fatal_cause_r <= FATAL_NONE;
-      fatal_ptr_r <= '0;
-      fatal_addr_r <= '0;
-      halting_r <= 1'b0;
-      halted_r <= 1'b0;
-      irq_r <= 1'b0;
-      cw_state_r <= CW_IDLE;
-      cw_addr_r <= '0;
-      rob_valid_r <= '0;
-      rob_formed_r <= '0;
-      rob_head_r <= '0;
-      rob_tail_r <= '0;
-      for (int i = 0; i < ROB_DEPTH; i++) rob_rec_r[i] <= '0;
-    end else begin
-      pready_arm_r <= 1'b1;
-      pready_r <= pready_arm_r;
-      enable_r <= enable_nxt;
-      desc_base_r <= desc_base_nxt;
-      cpl_base_r <= cpl_base_nxt;
-      ring_log2_r <= ring_log2_nxt;
-      desc_tail_r <= desc_tail_nxt;
-      desc_head_r <= desc_head_nxt;
-      cpl_head_r <= cpl_head_nxt;
-      cpl_tail_r <= cpl_tail_nxt;
-      irq_fatal_r <= irq_fatal_nxt;
-      irq_miss_r <= irq_miss_nxt;
-      irq_enable_r <= irq_enable_nxt;
-      wdog_limit_r <= wdog_limit_nxt;
-      inject_r <= inject_nxt;
-      fatal_cause_r <= fatal_cause_nxt;
-      fatal_ptr_r <= fatal_ptr_nxt;
-      fatal_addr_r <= fatal_addr_nxt;
-      halting_r <= halting_nxt;
-      halted_r <= halted_nxt;
-      irq_r <= |({irq_miss_r, irq_fatal_r, cpl_tail_r != cpl_head_r} & irq_enable_r);
-      cw_state_r <= cw_state_nxt;
-      cw_addr_r <= cw_addr_nxt;
-      rob_valid_r <= rob_valid_nxt;
-      rob_formed_r <= rob_formed_nxt;
-      rob_head_r <= rob_head_nxt;
-      rob_tail_r <= rob_tail_nxt;
-      rob_rec_r <= rob_rec_nxt;
-    end
-  end
-
-  assign o_inject_group = ram_group_e'(inject_r);
+  wfec_ctrl_cpl #(
+      .ROB_DEPTH(ROB_DEPTH),
+      .HALVES   (HALVES),
+      .L_W      (L_W)
+  ) u_cpl (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ring_log2     (ring_log2),
+      .i_cpl_tail      (cpl_tail),
+      .i_index_mask    (index_mask),
+      .i_tail_addr     (tail_addr),
+      .i_cpl_space     (cpl_space),
+      .i_pop           (pop),
+      .o_room          (rob_room),
+      .o_tail          (rob_tail),
+      .o_count         (rob_count),
+      .i_adm_rec_valid (adm_rec_valid),
+      .i_adm_rec_index (adm_rec_index),
+      .i_adm_rec       (adm_rec),
+      .i_seq_rec_valid (seq_rec_valid),
+      .i_seq_rec_index (seq_rec_index),
+      .i_seq_rec       (seq_rec),
+      .i_halt_start    (halt_start),
+      .i_halting       (halting),
+      .i_halted        (halted),
+      .i_halt_done     (halt_done),
+      .o_ok            (cpl_ok),
+      .o_fail          (cpl_fail),
+      .o_idle          (cpl_idle),
+      .o_addr          (cpl_addr),
+      .o_cpl_req_valid (o_cpl_req_valid),
+      .o_cpl_req       (o_cpl_req),
+      .i_cpl_req_ready (i_cpl_req_ready),
+      .o_cpl_beat_valid(o_cpl_beat_valid),
+      .o_cpl_beat      (o_cpl_beat),
+      .i_cpl_beat_ready(i_cpl_beat_ready),
+      .i_cpl_done      (i_cpl_done),
+      .i_cpl_err       (i_cpl_err),
+      .o_cpl_flush     (o_cpl_flush)
+  );
 
   wfec_ctrl_fetch u_fetch (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_fetch_ok       (fetch_ok),
-      .i_head           (desc_head_r),
+      .i_head           (desc_head),
       .i_head_addr      (head_addr),
       .i_index_mask     (index_mask),
       .o_issue          (fetch_issue),
@@ -519,9 +267,9 @@ module wfec_ctrl
       .i_abort          (wr_abort),
       .i_abort_index    (i_pwdata[ABORT_W-1:0]),
       .o_abort_hit      (fetch_abort_hit),
-      .i_wdog_limit     (wdog_limit_r),
+      .i_wdog_limit     (wdog_limit),
       .o_hang           (fetch_hang),
-      .i_halt           (halting_r),
+      .i_halt           (halting),
       .i_clear          (halt_done)
   );
 
@@ -539,7 +287,7 @@ module wfec_ctrl
       .i_head_detail(head_detail),
       .o_pop        (pop),
       .i_rob_room   (rob_room),
-      .i_rob_tail   (rob_tail_r[ROB_W-1:0]),
+      .i_rob_tail   (rob_tail),
       .o_rec_valid  (adm_rec_valid),
       .o_rec_index  (adm_rec_index),
       .o_rec        (adm_rec),
@@ -559,7 +307,7 @@ module wfec_ctrl
       .i_abort_index(i_pwdata[ABORT_W-1:0]),
       .o_abort_hit  (adm_abort_hit),
       .i_freeze     (wr_abort),
-      .i_halt       (halting_r),
+      .i_halt       (halting),
       .o_busy       (adm_busy)
   );
 
@@ -581,11 +329,12 @@ module wfec_ctrl
       .i_abort_index(i_pwdata[ABORT_W-1:0]),
       .o_abort_hit  (seq_abort_hit),
       .i_freeze     (wr_abort),
-      .i_wdog_limit (wdog_limit_r),
+      .i_wdog_limit (wdog_limit),
       .o_hang       (seq_hang),
-      .i_halt       (halting_r),
+      .i_halt       (halting),
       .i_clear      (halt_done),
       .o_busy       (seq_busy),
+      .o_draining   (seq_draining),
       .o_load_start (o_load_start),
       .o_load_job   (o_load_job),
       .o_port_half  (o_port_half),
@@ -609,68 +358,145 @@ module wfec_ctrl
   assign unused_cpl_resp = i_cpl_resp;
 
 `ifndef SYNTHESIS
-  logic [ROB_W:0] rob_count;
-  assign rob_count = rob_tail_r - rob_head_r;
+  localparam int unsigned DESC_LSB = $clog2(DESC_BYTES);
+  localparam int unsigned CPL_LSB = $clog2(CPL_BYTES);
+  localparam int unsigned AGE_W = 8;
+  localparam int unsigned ABORT_BOUND = 30;
+  localparam int unsigned JOB_BOUND = 64;
 
-  // pointer invariants
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ring_log2_r >= L_W'(1) && 32'(ring_log2_r) <= RING_MAX_LOG2);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ((desc_tail_r | desc_head_r | cpl_head_r | cpl_tail_r) & ~ptr_mask) == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_dist(
-      desc_head_r, desc_tail_r, ptr_mask
-  ) <= ring_size);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) jobs_in_flight <= ring_size);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   fetch_issue |-> desc_head_r != desc_tail_r && jobs_in_flight < ring_size);
-
-  // one completion per fetched job, in ring order
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_cpl_req_valid |-> rec_out.tag == (cpl_tail_r[TAG_W-1:0] & index_mask));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_ok |-> cpl_tail_r != desc_head_r);
+  // cross-module invariants
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_ok |-> cpl_tail != desc_head);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_cpl_req_valid |-> cpl_used < ring_size);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !halted_r |-> PTR_W'(rob_count) <= jobs_in_flight);
+                   !halted |-> PTR_W'(rob_count) <= jobs_in_flight);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   pop |-> head_slot == ((cpl_tail_r + PTR_W'(rob_count)) & ptr_mask));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rob_count) <= ROB_DEPTH);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   adm_rec_valid |-> !rob_formed_r[adm_rec_index] &&
-                   (rob_valid_r[adm_rec_index] || pop));
-  for (genvar h = 0; h < HALVES; h++) begin : g_rec_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     seq_rec_valid[h] |-> rob_valid_r[seq_rec_index[h]] &&
-                     !rob_formed_r[seq_rec_index[h]]);
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     seq_rec_valid[h] && adm_rec_valid |-> seq_rec_index[h] != adm_rec_index);
+                   pop |-> head_slot == ((cpl_tail + PTR_W'(rob_count)) & ptr_mask));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (halting || halted) |-> !fetch_issue);
+
+  // ring positions counted at the ports
+  logic [PTR_W-1:0] fetched_r, written_r, in_flight, written_used;
+  logic [TAG_W-1:0] fetched_index, written_index;
+  logic desc_issue, cpl_written, cpl_open, cpl_low_beat_r, cpl_resp_r;
+  logic [AXI_AW-1:0] desc_slot_addr, cpl_slot_addr;
+  cpl_t low_mask, low_expected;
+
+  assign desc_issue = o_desc_req_valid && i_desc_req_ready;
+  assign cpl_written = i_cpl_done && !i_cpl_err;
+  assign in_flight = (fetched_r - written_r) & ptr_mask;
+  assign written_used = (written_r - cpl_head) & ptr_mask;
+  assign fetched_index = fetched_r[TAG_W-1:0] & index_mask;
+  assign written_index = written_r[TAG_W-1:0] & index_mask;
+  assign desc_slot_addr = desc_base + (AXI_AW'(fetched_index) << DESC_LSB);
+  assign cpl_slot_addr = cpl_base + (AXI_AW'(written_index) << CPL_LSB);
+  assign cpl_open = o_cpl_req_valid || o_cpl_beat_valid || cpl_resp_r;
+
+  // index and phase of the record, the other fields masked
+  always_comb begin
+    low_mask = '0;
+    low_mask.tag = '1;
+    low_mask.phase = 1'b1;
+    low_expected = '0;
+    low_expected.tag = written_index;
+    low_expected.phase = !written_r[ring_log2];
   end
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   &seq_rec_valid |-> seq_rec_index[0] != seq_rec_index[1]);
 
-  // completion client
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_done |-> cw_state_r == CW_RESP);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_cpl_req_valid && !i_cpl_req_ready |=> o_cpl_req_valid && $stable(
-      o_cpl_req
-  ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_cpl_beat_valid && !i_cpl_beat_ready |=>
-                   o_cpl_beat_valid && $stable(
-      o_cpl_beat
-  ));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetched_r <= '0;
+      written_r <= '0;
+      cpl_low_beat_r <= 1'b1;
+      cpl_resp_r <= 1'b0;
+    end else begin
+      if (wr_ring_size) begin
+        fetched_r <= '0;
+        written_r <= '0;
+      end else begin
+        if (desc_issue) fetched_r <= (fetched_r + PTR_W'(1)) & ptr_mask;
+        if (cpl_written) written_r <= (written_r + PTR_W'(1)) & ptr_mask;
+      end
+      if (o_cpl_beat_valid && i_cpl_beat_ready) begin
+        cpl_low_beat_r <= !cpl_low_beat_r;
+        cpl_resp_r <= !cpl_low_beat_r;
+      end
+      if (i_cpl_done) cpl_resp_r <= 1'b0;
+    end
+  end
 
-  // halt
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(halting_r && halted_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r |-> !busy);
+  // descriptors are read in ring order, completions written in the same order, one per job
+  a_fetch_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (halting_r || halted_r) |-> !fetch_issue);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r |-> cw_state_r == CW_IDLE);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ring_size |-> !busy && !enable_r);
+                   o_desc_req_valid |-> o_desc_req.addr == desc_slot_addr && in_flight < ring_size);
+  a_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight <= ring_size);
+  a_cpl_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_cpl_req_valid |-> o_cpl_req.addr == cpl_slot_addr &&
+                   o_cpl_req.bytes == BYTES_W'(CPL_BYTES));
+  a_cpl_fetched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cpl_open |-> in_flight != '0 && written_used < ring_size);
+  a_cpl_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_cpl_beat_valid && cpl_low_beat_r |->
+                   ($bits(
+      cpl_t
+  )'(o_cpl_beat) & low_mask) == low_expected);
 
-  // apb
-  assert property (@(posedge i_clk) o_pslverr |-> o_pready);
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_irq && o_prdata == '0);
+  // cycles that wait on a bus client, a unit, the checker or firmware are not counted
+  logic env_wait, count_ok, job_count, abort_count;
+  logic abort_hit, abort_pend_r;
+  logic [PTR_W-1:0] abort_ptr, abort_ptr_r;
+  logic [AGE_W-1:0] abort_age_r, job_age_r;
+
+  assign env_wait = fetch_busy || adm_busy || (o_cpl_req_valid && !i_cpl_req_ready) ||
+      (o_cpl_beat_valid && !i_cpl_beat_ready) || (cpl_resp_r && !i_cpl_done);
+  assign count_ok = in_flight != '0 && written_used < ring_size && !wr_abort && !halting &&
+      !halted && !env_wait;
+  assign job_count = count_ok && !seq_busy;
+  assign abort_count = count_ok && !seq_draining && abort_pend_r && written_r == abort_ptr_r;
+  assign abort_hit = wr_abort && !abort_miss;
+  assign abort_ptr = (written_r +
+                      PTR_W'((TAG_W'(i_pwdata[ABORT_W-1:0]) - written_r[TAG_W-1:0]) & index_mask))
+      & ptr_mask;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || wr_ring_size || halting) begin
+      abort_pend_r <= 1'b0;
+      abort_ptr_r  <= '0;
+      abort_age_r  <= '0;
+      job_age_r    <= '0;
+    end else begin
+      if (cpl_written) job_age_r <= '0;
+      else if (job_count) job_age_r <= job_age_r + AGE_W'(1);
+
+      if (abort_pend_r && cpl_written && written_r == abort_ptr_r) begin
+        abort_pend_r <= 1'b0;
+      end else if (!abort_pend_r && abort_hit) begin
+        abort_pend_r <= 1'b1;
+        abort_ptr_r  <= abort_ptr;
+        abort_age_r  <= '0;
+      end else if (abort_count) begin
+        abort_age_r <= abort_age_r + AGE_W'(1);
+      end
+    end
+  end
+
+  // an abort names a job in flight, and its record is written within the bound
+  a_abort_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   abort_hit |-> ((abort_ptr - written_r) & ptr_mask) < in_flight);
+  a_abort_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   abort_pend_r |-> abort_age_r < AGE_W'(ABORT_BOUND));
+  a_job_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_age_r < AGE_W'(JOB_BOUND));
+
+  c_abort_miss :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort_miss);
+  c_abort_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  abort_pend_r && cpl_written && written_r == abort_ptr_r);
 `endif
 
 endmodule

@@ -387,6 +387,15 @@ module wfec_ctrl_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_job_valid && turbo |-> job_r.m == M_W'(job_r.kn >> 2) &&
                    job_r.kn == job_r.k + K_W'(job_r.filler));
+
+  c_illegal_admit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && reject && !i_halt &&
+                  state_r == ADM_CHECK);
+  c_illegal_interleaver :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && reject && !i_halt &&
+                  state_r == ADM_INTERLEAVER);
+  c_abort_admit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_abort_hit);
 `endif
 
 endmodule

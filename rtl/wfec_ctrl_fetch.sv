@@ -243,6 +243,14 @@ module wfec_ctrl_fetch
                    valid_r[pop_ptr_r] && valid_r[(pop_ptr_r+SLOT_W'(1))] |->
                    slot_r[(pop_ptr_r+SLOT_W'(1))] ==
                    ((slot_r[pop_ptr_r] + PTR_W'(1)) & {i_index_mask, 1'b1}));
+
+  c_bus_fetch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  i_desc_beat_valid && i_desc_beat.err && !stop_r[fill_ptr_r] && !err_r[fill_ptr_r]);
+  c_abort_fetch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_abort_hit);
+  c_drain_hang_fetch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_hang);
 `endif
 
 endmodule

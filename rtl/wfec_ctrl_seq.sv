@@ -29,6 +29,7 @@ module wfec_ctrl_seq
     input  logic        i_halt,
     input  logic        i_clear,
     output logic        o_busy,
+    output logic        o_draining,
 
     // load step
     output logic          o_load_start,
@@ -401,6 +402,14 @@ module wfec_ctrl_seq
     end
   end
 
+  // a stopped job waits for the done of every unit it started
+  always_comb begin
+    o_draining = 1'b0;
+    for (int h = 0; h < HALVES; h++) begin
+      if (busy_r[h] && has_err[h] && pend_r[h] != '0) o_draining = 1'b1;
+    end
+  end
+
 `ifndef SYNTHESIS
   logic [HALVES-1:0] in_load, in_exec, in_wb;
   logic [UNITS-1:0] exec_pend, wb_pend;
@@ -441,6 +450,46 @@ module wfec_ctrl_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(abort_hit));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_busy);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> i_job.err == ERR_NONE);
+
+  // errors by the step that raised them
+  logic [HALVES-1:0] step_load, step_exec, step_wb;
+  logic [HALVES-1:0] bus_err, parity_err;
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      step_load[h]  = step_r[h] == STEP_LOAD;
+      step_exec[h]  = step_r[h] == STEP_EXEC;
+      step_wb[h]    = step_r[h] == STEP_WB;
+      bus_err[h]    = unit_err[h] && unit_code[h] == ERR_BUS;
+      parity_err[h] = unit_err[h] && unit_code[h] == ERR_PARITY;
+    end
+  end
+
+  c_bus_load :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(bus_err & step_load));
+  c_bus_wb :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(bus_err & step_wb));
+  c_parity_load :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(parity_err & step_load));
+  c_parity_exec :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(parity_err & step_exec));
+  c_parity_wb :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(parity_err & step_wb));
+  c_wdog_load :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(wdog_fire & step_load));
+  c_wdog_exec :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(wdog_fire & step_exec));
+  c_wdog_wb :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(wdog_fire & step_wb));
+  c_abort_load :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(abort_apply & step_load));
+  c_abort_exec :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(abort_apply & step_exec));
+  c_abort_wb :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(abort_apply & step_wb));
+  c_wdog_expiry :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |wdog_fire);
+  c_drain_hang_step :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_hang);
 `endif
 
 endmodule
