@@ -83,7 +83,8 @@ completes in its place in ring order.
 Controller
 ----------
 
-``wfec_ctrl`` only connects its parts. Each part is its own module.
+``wfec_ctrl`` connects the modules below and combines their abort, hang and
+busy terms.
 
 ====================  =========================================================
 module                contents
