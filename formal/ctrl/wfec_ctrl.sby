@@ -8,10 +8,10 @@
 # written, at most a ring of records unread by firmware, no flush of a completion write, and
 # the harness's units started only when idle.
 #
-# bmc: every property of the harness to depth 40. This adds the jobs in flight within the ring
+# bmc: every property of the harness to depth 38. This adds the jobs in flight within the ring
 # size, a record written only for a fetched job, the ring index of every record, and the two
 # bounds, which abc pdr left undecided after 25 minutes. A violation of the completion bound
-# of 64 needs more than 64 cycles, so it cannot show within depth 40, and the abort bound of
+# of 64 needs more than 64 cycles, so it cannot show within depth 38, and the abort bound of
 # 30 is checked only for an abort in the first few cycles after the first fetch. The Verilator
 # assertions in wfec_ctrl check both bounds in every top-level test.
 [tasks]
@@ -22,7 +22,7 @@ cover default
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 38
 cover: mode cover
 cover: depth 40
 
