@@ -17,18 +17,19 @@ KNOWN = ROOT / 'dv' / 'tests' / 'known_failures.txt'
 GENERATOR = ROOT / 'dv' / 'model' / 'gen_scenario.py'
 FILELIST = ROOT / 'rtl' / 'wfec.f'
 
+TB_DIR = ROOT / 'dv' / 'tb'
+# wfec_tb_cover.sv joins the build once it is there
 TB_FILES = ['dv/tb/wfec_tb_pkg.sv', 'dv/tb/wfec_tb_apb_if.sv',
-            'dv/tb/wfec_tb_axi_mem.sv', 'dv/tb/wfec_tb_runner.sv',
-            'dv/tb/wfec_tb_directed.sv', 'dv/tb/wfec_tb_err.sv',
-            'dv/tb/wfec_tb_top.sv']
+            'dv/tb/wfec_tb_apb_pkg.sv', 'dv/tb/wfec_tb_axi_mem.sv',
+            'dv/tb/wfec_tb_runner.sv', 'dv/tb/wfec_tb_directed.sv',
+            'dv/tb/wfec_tb_err.sv', 'dv/tb/wfec_tb_top.sv']
+OPTIONAL_TB_FILES = ['dv/tb/wfec_tb_cover.sv']
 SELFTEST_FILES = ['rtl/wfec_pkg.sv', 'dv/tb/wfec_tb_pkg.sv',
                   'dv/tb/wfec_tb_axi_mem.sv', 'dv/tb/wfec_tb_selftest.sv']
 VERILATOR = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal',
              '-Wno-WIDTHEXPAND', '-Wno-WIDTHTRUNC', '--timescale', '1ns/1ps',
-             '--build-jobs', str(min(8, os.cpu_count() or 2)),
-             # the testbench's timed processes become one very large C++ function,
-             # which compiles in minutes instead of tens of minutes without optimization
-             '-MAKEFLAGS', 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0']
+             '+incdir+dv/tb',
+             '--build-jobs', str(min(8, os.cpu_count() or 2))]
 
 BUILTIN = ['builtin_regs', 'builtin_ring', 'builtin_irq', 'builtin_fatal',
            'builtin_reset', 'builtin_admit']
@@ -84,7 +85,8 @@ def build_one(name, top, sources, extra):
 
     # skip verilating when no source and no option changed
     digest = hashlib.sha256(' '.join(command).encode())
-    for path in sorted((ROOT / 'rtl').glob('*')) + [ROOT / s for s in sources]:
+    for path in sorted((ROOT / 'rtl').glob('*')) + sorted(TB_DIR.glob('*.svh')) + \
+            [ROOT / s for s in sources]:
         if path.is_file():
             digest.update(path.name.encode())
             digest.update(path.read_bytes())
@@ -109,7 +111,9 @@ def build():
         print('build: missing ' + ', '.join(missing))
         return None, None
     # modules that the file list does not name yet are found by file name
-    tb, log = build_one('wfec_tb', 'wfec_tb_top', rtl_files() + TB_FILES,
+    tb_files = TB_FILES[:-1] + [f for f in OPTIONAL_TB_FILES if (ROOT / f).exists()] + \
+        TB_FILES[-1:]
+    tb, log = build_one('wfec_tb', 'wfec_tb_top', rtl_files() + tb_files,
                         ['-y', 'rtl'])
     if tb is None:
         print(f'build: wfec_tb failed, see {log}')

@@ -1,6 +1,7 @@
 module wfec_tb_runner
   import wfec_pkg::*;
   import wfec_tb_pkg::*;
+  import wfec_tb_apb_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -49,354 +50,377 @@ module wfec_tb_runner
     void'($value$plusargs("reset_at=%d", reset_at));
   end
 
-  function automatic logic [PTR_W-1:0] ptr_mask();
-    return PTR_W'((1 << (ring_log2 + 1)) - 1);
-  endfunction
+  class wfec_tb_runner_tests;
+    wfec_tb_apb bus;
 
-  function automatic int unsigned ring_size();
-    return 1 << ring_log2;
-  endfunction
+    function new();
+      bus = new(apb);
+    endfunction
 
-  // Runs the scenario, or with +reset_at=N resets the engine at the first cycle, N or more
-  // cycles after the first post, with a burst outstanding (or 1000 cycles later without one),
-  // and then runs the whole scenario again from its first record.
-  task automatic run_file(string path);
-    bit finished;
-    scenario = new;
-    if (!scenario.load(path)) return;
-    if (reset_at == 0) begin
-      execute();
-      return;
-    end
+    function logic [PTR_W-1:0] ptr_mask();
+      return PTR_W'((1 << (ring_log2 + 1)) - 1);
+    endfunction
 
-    finished = 1'b0;
-    fork
-      begin
+    function int unsigned ring_size();
+      return 1 << ring_log2;
+    endfunction
+
+    // Runs the scenario, or with +reset_at=N resets the engine at the first cycle, N or more
+    // cycles after the first post, with a burst outstanding (or 1000 cycles later without one),
+    // and then runs the whole scenario again from its first record.
+    task run_file(string path);
+      bit finished;
+      scenario = new;
+      if (!scenario.load(path)) return;
+      if (reset_at == 0) begin
         execute();
-        finished = 1'b1;
+        return;
       end
-      begin
-        wait (posted);
-        while (cycle < first_post_cycle + reset_at) @(posedge i_clk);
-        for (
-            int i = 0;
-            i < 1000 && wfec_tb_top.u_axi.read_queue.size() == 0 &&
-             wfec_tb_top.u_axi.writes_open == 0;
-            i++
-        )
-        @(posedge i_clk);
+
+      finished = 1'b0;
+      fork
+        begin
+          execute();
+          finished = 1'b1;
+        end
+        begin
+          wait (posted);
+          while (cycle < first_post_cycle + reset_at) @(posedge i_clk);
+          for (
+              int i = 0;
+              i < 1000 && wfec_tb_top.u_axi.read_queue.size() == 0 &&
+               wfec_tb_top.u_axi.writes_open == 0;
+              i++
+          )
+          @(posedge i_clk);
+        end
+      join_any
+      disable fork;
+      consumer_running = 1'b0;
+      if (finished) begin
+        fail($sformatf(
+             "scenario ended before the reset at %0d cycles after the first post", reset_at));
+        return;
       end
-    join_any
-    disable fork;
-    consumer_running = 1'b0;
-    if (finished) begin
-      fail($sformatf("scenario ended before the reset at %0d cycles after the first post", reset_at
+      note($sformatf(
+           "reset with %0d read and %0d write bursts outstanding",
+           wfec_tb_top.u_axi.read_queue.size(),
+           wfec_tb_top.u_axi.writes_open
            ));
-      return;
-    end
-    note($sformatf(
-         "reset with %0d read and %0d write bursts outstanding",
-         wfec_tb_top.u_axi.read_queue.size(),
-         wfec_tb_top.u_axi.writes_open
-         ));
-    wfec_tb_top.reset_engine(reset_cycles, 1'b1);
-    apb.expect_reg(REG_STATUS, 32'h0, "STATUS after reset");
-    apb.expect_reg(REG_CTRL, 32'h0, "CTRL after reset");
-    apb.expect_reg(REG_DESC_HEAD, 32'h0, "DESC_HEAD after reset");
-    apb.expect_reg(REG_CPL_TAIL, 32'h0, "CPL_TAIL after reset");
-    apb.expect_reg(REG_RING_SIZE, 32'h8, "RING_SIZE after reset");
-    execute();
-  endtask
+      wfec_tb_top.reset_engine(reset_cycles, 1'b1);
+      bus.expect_reg(REG_STATUS, 32'h0, "STATUS after reset");
+      bus.expect_reg(REG_CTRL, 32'h0, "CTRL after reset");
+      bus.expect_reg(REG_DESC_HEAD, 32'h0, "DESC_HEAD after reset");
+      bus.expect_reg(REG_CPL_TAIL, 32'h0, "CPL_TAIL after reset");
+      bus.expect_reg(REG_RING_SIZE, 32'h8, "RING_SIZE after reset");
+      execute();
+    endtask
 
-  task automatic execute();
-    board.clear();
-    wfec_tb_top.u_axi.clear_errors();
-    wfec_tb_top.u_axi.clear_allowed();
-    wfec_tb_top.u_axi.set_hold_b(1'b0);
-    wfec_tb_top.u_axi.set_watch('0, '0);
-    ring_log2 = RING_MAX_LOG2;
-    irq_mode = 1'b0;
-    enabled = 1'b0;
-    cpl_head = '0;
-    posted = 1'b0;
-    halted = 1'b0;
-    hung = 1'b0;
-    throughput_limit = 0;
-    throughput_seen = 1'b0;
-    consumer_stop = 1'b0;
-    foreach (scenario.records[i]) begin
-      wfec_tb_record record;
-      record = scenario.records[i];
-      if (record.kind == "cpl")
-        board.add(record.line, int'(record.num[0]), record.num[1], record.num[2], record.num[3]);
-    end
-
-    fork
-      consumer();
-      throughput_monitor();
-    join_none
-
-    foreach (scenario.records[i]) begin
-      do_record(scenario.records[i]);
-      if (hung || halted) break;
-    end
-
-    // let stray traffic show itself, then take what is left in the ring
-    if (!hung) repeat (200) @(posedge i_clk);
-    consumer_stop = 1'b1;
-    while (consumer_running) @(posedge i_clk);
-    disable fork;
-    finish_checks();
-  endtask
-
-  task automatic do_record(wfec_tb_record record);
-    case (record.kind)
-      "cfg": do_cfg(record);
-      "axi":
-      wfec_tb_top.u_axi.configure(int'(record.num[0]), int'(record.num[1]), int'(record.num[2]),
-                                  int'(record.num[3]), int'(record.num[4]), int'(record.num[5]),
-                                  int'(record.num[6]), record.num[7]);
-      "err":
-      wfec_tb_top.u_axi.add_error(record.word == "write", record.num[0], record.num[1],
-                                  record.num[2]);
-      "mem": begin
-        foreach (record.bytes[i]) wfec_tb_top.u_axi.write_byte(record.num[0] + i, record.bytes[i]);
-        if (record.num[0] >= OUTPUT_AREA)
-          wfec_tb_top.u_axi.allow_writes(record.num[0], record.num[0] + record.bytes.size());
-      end
-      "post": do_post(record);
-      "wait": do_wait(record);
-      "out": do_out(record);
-      "bits2llr": bits_to_llr(record.num[0], record.num[1], record.num[2]);
-      "throughput": throughput_limit = record.num[0];
-      "abort": begin
-        while (cycle < last_post_cycle + record.num[1]) @(posedge i_clk);
-        apb.write_ok(REG_ABORT, record.num[0]);
-      end
-      default: ;
-    endcase
-  endtask
-
-  task automatic do_cfg(wfec_tb_record record);
-    logic [31:0] status;
-    if (enabled) begin
-      apb.write_ok(REG_CTRL, 32'h0);
+    task execute();
+      board.clear();
+      wfec_tb_top.u_axi.clear_errors();
+      wfec_tb_top.u_axi.clear_allowed();
+      wfec_tb_top.u_axi.set_hold_b(1'b0);
+      wfec_tb_top.u_axi.set_watch('0, '0);
+      ring_log2 = RING_MAX_LOG2;
+      irq_mode = 1'b0;
       enabled = 1'b0;
-      for (int i = 0; i < 10000; i++) begin
-        apb.read_ok(REG_STATUS, status);
-        if (!status[1]) break;
+      cpl_head = '0;
+      posted = 1'b0;
+      halted = 1'b0;
+      hung = 1'b0;
+      throughput_limit = 0;
+      throughput_seen = 1'b0;
+      consumer_stop = 1'b0;
+      foreach (scenario.records[i]) begin
+        wfec_tb_record record;
+        record = scenario.records[i];
+        if (record.kind == "cpl")
+          board.add(record.line, int'(record.num[0]), record.num[1], record.num[2], record.num[3]);
       end
-    end
-    ring_log2  = int'(record.num[0]);
-    desc_base  = record.num[1];
-    cpl_base   = record.num[2];
-    irq_enable = record.num[4];
 
-    // completion ring is cleared before the rings are set up
-    wfec_tb_top.u_axi.fill(cpl_base, CPL_BYTES * ring_size(), 8'h00);
-    wfec_tb_top.u_axi.set_watch(cpl_base, cpl_base + CPL_BYTES * ring_size());
-    wfec_tb_top.u_axi.allow_writes(cpl_base, cpl_base + CPL_BYTES * ring_size());
+      fork
+        consumer();
+        throughput_monitor();
+      join_none
 
-    apb.write_ok(REG_DESC_BASE, desc_base);
-    apb.write_ok(REG_CPL_BASE, cpl_base);
-    apb.write_ok(REG_RING_SIZE, ring_log2);
-    apb.write_ok(REG_WDOG_LIMIT, record.num[3]);
-    apb.write_ok(REG_IRQ_ENABLE, irq_enable);
-    cpl_head = '0;
-    irq_mode = irq_enable[IRQ_CPL];
-  endtask
-
-  task automatic do_post(wfec_tb_record record);
-    if (!enabled) begin
-      apb.write_ok(REG_CTRL, 32'h1);
-      enabled = 1'b1;
-    end
-    apb.write_ok(REG_DESC_TAIL, record.num[0]);
-    last_post_cycle = apb.last_cycle;
-    if (!posted) first_post_cycle = last_post_cycle;
-    posted = 1'b1;
-  endtask
-
-  task automatic do_wait(wfec_tb_record record);
-    progress_cycle = cycle;
-    while (board.compared < record.num[0] && !halted) begin
-      @(posedge i_clk);
-      if (cycle - progress_cycle > wait_limit) begin
-        fail($sformatf(
-             "no completion for %0d cycles while waiting for %0d (scenario line %0d)",
-             wait_limit,
-             record.num[0],
-             record.line
-             ));
-        report_state();
-        hung = 1'b1;
-        break;
+      foreach (scenario.records[i]) begin
+        do_record(scenario.records[i]);
+        if (hung || halted) break;
       end
-    end
-  endtask
 
-  task automatic do_out(wfec_tb_record record);
-    byte unsigned got[$];
-    foreach (record.bytes[i]) got.push_back(wfec_tb_top.u_axi.read_byte(record.num[0] + i));
-    board.compare_bytes(record.line, record.num[0], record.bytes, got);
-  endtask
+      // let stray traffic show itself, then take what is left in the ring
+      if (!hung) repeat (200) @(posedge i_clk);
+      consumer_stop = 1'b1;
+      while (consumer_running) @(posedge i_clk);
+      disable fork;
+      finish_checks();
+    endtask
 
-  // encoder output to saturated LLR bytes, a 0 bit as +31 and a 1 bit as -31
-  function automatic void bits_to_llr(longint unsigned source, longint unsigned destination,
-                                      longint unsigned count);
-    for (longint unsigned i = 0; i < count; i++) begin
-      byte unsigned packed_bits;
-      packed_bits = wfec_tb_top.u_axi.read_byte(source + i / 8);
-      wfec_tb_top.u_axi.write_byte(destination + i, packed_bits[i%8] ? 8'hE1 : 8'h1F);
-    end
-  endfunction
+    task do_record(wfec_tb_record record);
+      case (record.kind)
+        "cfg": do_cfg(record);
+        "axi":
+        wfec_tb_top.u_axi.configure(int'(record.num[0]), int'(record.num[1]), int'(record.num[2]),
+                                    int'(record.num[3]), int'(record.num[4]), int'(record.num[5]),
+                                    int'(record.num[6]), record.num[7]);
+        "err":
+        wfec_tb_top.u_axi.add_error(record.word == "write", record.num[0], record.num[1],
+                                    record.num[2]);
+        "mem": begin
+          foreach (record.bytes[i])
+          wfec_tb_top.u_axi.write_byte(record.num[0] + i, record.bytes[i]);
+          if (record.num[0] >= OUTPUT_AREA)
+            wfec_tb_top.u_axi.allow_writes(record.num[0], record.num[0] + record.bytes.size());
+        end
+        "post": do_post(record);
+        "wait": do_wait(record);
+        "out": do_out(record);
+        "bits2llr": bits_to_llr(record.num[0], record.num[1], record.num[2]);
+        "throughput": throughput_limit = record.num[0];
+        "abort": begin
+          while (cycle < last_post_cycle + record.num[1]) @(posedge i_clk);
+          bus.write_ok(REG_ABORT, record.num[0]);
+        end
+        default: ;
+      endcase
+    endtask
 
-  task automatic report_state();
-    string names[6] = '{"STATUS", "DESC_HEAD", "DESC_TAIL", "CPL_TAIL", "IRQ_STATUS", "FATAL_INFO"};
-    logic [APB_AW-1:0] addrs[6] = '{
-        REG_STATUS,
-        REG_DESC_HEAD,
-        REG_DESC_TAIL,
-        REG_CPL_TAIL,
-        REG_IRQ_STATUS,
-        REG_FATAL_INFO
-    };
-    string text;
-    text = "";
-    foreach (names[i]) begin
-      logic [31:0] value;
-      bit err;
-      apb.read(addrs[i], value, err);
-      text = {text, $sformatf(" %s %h", names[i], value)};
-    end
-    note($sformatf("engine:%s CPL_HEAD %h", text, cpl_head));
-    note($sformatf(
-         "memory model: %0d reads and %0d writes outstanding, %0d B responses queued",
-         wfec_tb_top.u_axi.read_queue.size(),
-         wfec_tb_top.u_axi.writes_open,
-         wfec_tb_top.u_axi.resp_queue.size()
-         ));
-  endtask
+    task do_cfg(wfec_tb_record record);
+      logic [31:0] status;
+      if (enabled) begin
+        bus.write_ok(REG_CTRL, 32'h0);
+        enabled = 1'b0;
+        for (int i = 0; i < 10000; i++) begin
+          bus.read_ok(REG_STATUS, status);
+          if (!status[1]) break;
+        end
+      end
+      ring_log2  = int'(record.num[0]);
+      desc_base  = record.num[1];
+      cpl_base   = record.num[2];
+      irq_enable = record.num[4];
 
-  // firmware side of the completion ring
-  task automatic consumer();
-    consumer_running = 1'b1;
-    while (!consumer_stop) begin
-      if (irq_mode) begin
+      // completion ring is cleared before the rings are set up
+      wfec_tb_top.u_axi.fill(cpl_base, CPL_BYTES * ring_size(), 8'h00);
+      wfec_tb_top.u_axi.set_watch(cpl_base, cpl_base + CPL_BYTES * ring_size());
+      wfec_tb_top.u_axi.allow_writes(cpl_base, cpl_base + CPL_BYTES * ring_size());
+
+      bus.write_ok(REG_DESC_BASE, desc_base);
+      bus.write_ok(REG_CPL_BASE, cpl_base);
+      bus.write_ok(REG_RING_SIZE, ring_log2);
+      bus.write_ok(REG_WDOG_LIMIT, record.num[3]);
+      bus.write_ok(REG_IRQ_ENABLE, irq_enable);
+      cpl_head = '0;
+      irq_mode = irq_enable[IRQ_CPL];
+    endtask
+
+    task do_post(wfec_tb_record record);
+      if (!enabled) begin
+        bus.write_ok(REG_CTRL, 32'h1);
+        enabled = 1'b1;
+      end
+      bus.write_ok(REG_DESC_TAIL, record.num[0]);
+      last_post_cycle = apb.last_cycle;
+      if (!posted) first_post_cycle = last_post_cycle;
+      posted = 1'b1;
+    endtask
+
+    task do_wait(wfec_tb_record record);
+      progress_cycle = cycle;
+      while (board.compared < record.num[0] && !halted) begin
         @(posedge i_clk);
-        if (!i_irq) continue;
-      end else begin
-        repeat (poll_interval) @(posedge i_clk);
+        if (cycle - progress_cycle > wait_limit) begin
+          fail($sformatf(
+               "no completion for %0d cycles while waiting for %0d (scenario line %0d)",
+               wait_limit,
+               record.num[0],
+               record.line
+               ));
+          report_state();
+          hung = 1'b1;
+          break;
+        end
       end
-      if (consumer_stop) break;
-      drain();
-    end
-    consumer_running = 1'b0;
-  endtask
+    endtask
 
-  task automatic drain();
-    logic [31:0] tail;
-    logic [31:0] status;
-    logic [31:0] info;
-    logic [31:0] addr;
-    logic [PTR_W-1:0] distance;
-    apb.read_ok(REG_CPL_TAIL, tail);
-    check(tail[31:PTR_W] == '0 && (tail & ~32'(ptr_mask())) == 0, $sformatf(
-          "CPL_TAIL %h has bits above the pointer", tail));
-    distance = (PTR_W'(tail) - cpl_head) & ptr_mask();
-    if (distance > ring_size()) begin
-      fail($sformatf(
-           "CPL_TAIL %h is %0d ahead of CPL_HEAD %h, more than the ring", tail, distance, cpl_head
+    task do_out(wfec_tb_record record);
+      byte unsigned got[$];
+      foreach (record.bytes[i]) got.push_back(wfec_tb_top.u_axi.read_byte(record.num[0] + i));
+      board.compare_bytes(record.line, record.num[0], record.bytes, got);
+    endtask
+
+    // encoder output to saturated LLR bytes, a 0 bit as +31 and a 1 bit as -31
+    function void bits_to_llr(longint unsigned source, longint unsigned destination,
+                              longint unsigned count);
+      for (longint unsigned i = 0; i < count; i++) begin
+        byte unsigned packed_bits;
+        packed_bits = wfec_tb_top.u_axi.read_byte(source + i / 8);
+        wfec_tb_top.u_axi.write_byte(destination + i, packed_bits[i%8] ? 8'hE1 : 8'h1F);
+      end
+    endfunction
+
+    task report_state();
+      string names[6] = '{
+          "STATUS",
+          "DESC_HEAD",
+          "DESC_TAIL",
+          "CPL_TAIL",
+          "IRQ_STATUS",
+          "FATAL_INFO"
+      };
+      logic [APB_AW-1:0] addrs[6] = '{
+          REG_STATUS,
+          REG_DESC_HEAD,
+          REG_DESC_TAIL,
+          REG_CPL_TAIL,
+          REG_IRQ_STATUS,
+          REG_FATAL_INFO
+      };
+      string text;
+      text = "";
+      foreach (names[i]) begin
+        logic [31:0] value;
+        bit err;
+        bus.read(addrs[i], value, err);
+        text = {text, $sformatf(" %s %h", names[i], value)};
+      end
+      note($sformatf("engine:%s CPL_HEAD %h", text, cpl_head));
+      note($sformatf(
+           "memory model: %0d reads and %0d writes outstanding, %0d B responses queued",
+           wfec_tb_top.u_axi.read_queue.size(),
+           wfec_tb_top.u_axi.writes_open,
+           wfec_tb_top.u_axi.resp_queue.size()
            ));
-      hung = 1'b1;
-      return;
-    end
+    endtask
 
-    if (distance == 0) begin
-      if (!irq_mode) return;
-      apb.read_ok(REG_IRQ_STATUS, status);
-      if (status[IRQ_FATAL]) begin
-        apb.read_ok(REG_FATAL_INFO, info);
-        apb.read_ok(REG_FATAL_ADDR, addr);
+    // firmware side of the completion ring
+    task consumer();
+      consumer_running = 1'b1;
+      while (!consumer_stop) begin
+        if (irq_mode) begin
+          @(posedge i_clk);
+          if (!i_irq) continue;
+        end else begin
+          repeat (poll_interval) @(posedge i_clk);
+        end
+        if (consumer_stop) break;
+        drain();
+      end
+      consumer_running = 1'b0;
+    endtask
+
+    task drain();
+      logic [31:0] tail;
+      logic [31:0] status;
+      logic [31:0] info;
+      logic [31:0] addr;
+      logic [PTR_W-1:0] distance;
+      bus.read_ok(REG_CPL_TAIL, tail);
+      check(tail[31:PTR_W] == '0 && (tail & ~32'(ptr_mask())) == 0, $sformatf(
+            "CPL_TAIL %h has bits above the pointer", tail));
+      distance = (PTR_W'(tail) - cpl_head) & ptr_mask();
+      if (distance > ring_size()) begin
         fail($sformatf(
-             "engine halted: cause %0d, pointer %h, address %h", info[3:0], info[16:8], addr));
-        apb.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_FATAL);
-        halted = 1'b1;
-      end else if (status[IRQ_ABORT_MISS]) begin
-        note("abort miss reported");
-        apb.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_ABORT_MISS);
-      end else if (!status[IRQ_CPL]) begin
-        spurious++;
-        if (spurious == 1000) fail($sformatf("o_irq stays high with IRQ_STATUS %h", status));
-      end
-      return;
-    end
-
-    spurious = 0;
-    for (int n = 0; n < int'(distance); n++) begin
-      int unsigned slot;
-      logic [31:0] base;
-      slot = int'(cpl_head) & (ring_size() - 1);
-      base = cpl_base + CPL_BYTES * slot;
-      board.compare_cpl(slot, wfec_tb_top.u_axi.read_word(base), wfec_tb_top.u_axi.read_word(
-                        base + 4), wfec_tb_top.u_axi.read_word(base + 8),
-                        wfec_tb_top.u_axi.read_word(base + 12));
-      cpl_head = (cpl_head + 1) & ptr_mask();
-    end
-    progress_cycle = cycle;
-    apb.write_ok(REG_CPL_HEAD, 32'(cpl_head));
-
-    // o_irq is registered, so it still shows the old level in the next cycle
-    if (irq_mode) repeat (2) @(posedge i_clk);
-  endtask
-
-  task automatic throughput_monitor();
-    wait (posted);
-    while (wfec_tb_top.u_axi.watch_ok < board.expected.size()) @(posedge i_clk);
-    while (!i_irq) @(posedge i_clk);
-    throughput_end  = cycle;
-    throughput_seen = 1'b1;
-  endtask
-
-  task automatic finish_checks();
-    logic [31:0] tail;
-    logic [31:0] status;
-    if (hung || halted) begin
-      fail($sformatf(
-           "scenario stopped early, %0d of %0d completions checked",
-           board.compared,
-           board.expected.size()
-           ));
-      return;
-    end
-
-    drain();
-    check(board.compared == board.expected.size(), $sformatf(
-          "%0d of %0d expected completions were checked", board.compared, board.expected.size()));
-    check(board.matched == board.expected.size(), $sformatf(
-          "%0d of %0d completions matched", board.matched, board.expected.size()));
-    apb.read_ok(REG_CPL_TAIL, tail);
-    check_eq(tail, 32'(cpl_head), "CPL_TAIL at the end (extra completions?)");
-    apb.read_ok(REG_STATUS, status);
-    check(!status[1], $sformatf("STATUS %h: still busy at the end", status));
-    check(!status[2], $sformatf("STATUS %h: halted at the end", status));
-    note($sformatf(
-         "%0d completions and %0d output regions checked", board.compared, board.out_regions));
-
-    if (throughput_limit > 0) begin
-      check(throughput_seen, "throughput: no interrupt after the last completion");
-      if (throughput_seen) begin
-        longint unsigned used;
-        used = throughput_end - first_post_cycle;
-        note($sformatf(
-             "throughput: %0d cycles from first post to the last interrupt, limit %0d",
-             used,
-             throughput_limit
+             "CPL_TAIL %h is %0d ahead of CPL_HEAD %h, more than the ring", tail, distance, cpl_head
              ));
-        check(used <= throughput_limit, $sformatf(
-              "throughput: %0d cycles exceed the limit %0d", used, throughput_limit));
+        hung = 1'b1;
+        return;
       end
-    end
+
+      if (distance == 0) begin
+        if (!irq_mode) return;
+        bus.read_ok(REG_IRQ_STATUS, status);
+        if (status[IRQ_FATAL]) begin
+          bus.read_ok(REG_FATAL_INFO, info);
+          bus.read_ok(REG_FATAL_ADDR, addr);
+          fail($sformatf(
+               "engine halted: cause %0d, pointer %h, address %h", info[3:0], info[16:8], addr));
+          bus.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_FATAL);
+          halted = 1'b1;
+        end else if (status[IRQ_ABORT_MISS]) begin
+          note("abort miss reported");
+          bus.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_ABORT_MISS);
+        end else if (!status[IRQ_CPL]) begin
+          spurious++;
+          if (spurious == 1000) fail($sformatf("o_irq stays high with IRQ_STATUS %h", status));
+        end
+        return;
+      end
+
+      spurious = 0;
+      for (int n = 0; n < int'(distance); n++) begin
+        int unsigned slot;
+        logic [31:0] base;
+        slot = int'(cpl_head) & (ring_size() - 1);
+        base = cpl_base + CPL_BYTES * slot;
+        board.compare_cpl(slot, wfec_tb_top.u_axi.read_word(base), wfec_tb_top.u_axi.read_word(
+                          base + 4), wfec_tb_top.u_axi.read_word(base + 8),
+                          wfec_tb_top.u_axi.read_word(base + 12));
+        cpl_head = (cpl_head + 1) & ptr_mask();
+      end
+      progress_cycle = cycle;
+      bus.write_ok(REG_CPL_HEAD, 32'(cpl_head));
+
+      // o_irq is registered, so it still shows the old level in the next cycle
+      if (irq_mode) repeat (2) @(posedge i_clk);
+    endtask
+
+    task throughput_monitor();
+      wait (posted);
+      while (wfec_tb_top.u_axi.watch_ok < board.expected.size()) @(posedge i_clk);
+      while (!i_irq) @(posedge i_clk);
+      throughput_end  = cycle;
+      throughput_seen = 1'b1;
+    endtask
+
+    task finish_checks();
+      logic [31:0] tail;
+      logic [31:0] status;
+      if (hung || halted) begin
+        fail($sformatf(
+             "scenario stopped early, %0d of %0d completions checked",
+             board.compared,
+             board.expected.size()
+             ));
+        return;
+      end
+
+      drain();
+      check(board.compared == board.expected.size(), $sformatf(
+            "%0d of %0d expected completions were checked", board.compared, board.expected.size()));
+      check(board.matched == board.expected.size(), $sformatf(
+            "%0d of %0d completions matched", board.matched, board.expected.size()));
+      bus.read_ok(REG_CPL_TAIL, tail);
+      check_eq(tail, 32'(cpl_head), "CPL_TAIL at the end (extra completions?)");
+      bus.read_ok(REG_STATUS, status);
+      check(!status[1], $sformatf("STATUS %h: still busy at the end", status));
+      check(!status[2], $sformatf("STATUS %h: halted at the end", status));
+      note($sformatf(
+           "%0d completions and %0d output regions checked", board.compared, board.out_regions));
+
+      if (throughput_limit > 0) begin
+        check(throughput_seen, "throughput: no interrupt after the last completion");
+        if (throughput_seen) begin
+          longint unsigned used;
+          used = throughput_end - first_post_cycle;
+          note($sformatf(
+               "throughput: %0d cycles from first post to the last interrupt, limit %0d",
+               used,
+               throughput_limit
+               ));
+          check(used <= throughput_limit, $sformatf(
+                "throughput: %0d cycles exceed the limit %0d", used, throughput_limit));
+        end
+      end
+    endtask
+
+  endclass
+
+  task automatic run_file(string path);
+    wfec_tb_runner_tests tests;
+    tests = new;
+    tests.run_file(path);
   endtask
 
 endmodule

@@ -1,0 +1,274 @@
+class wfec_tb_err_aborts extends wfec_tb_err_firmware;
+
+  task test_abort();
+    logic [PTR_W-1:0] first;
+    logic [PTR_W-1:0] second;
+    logic [PTR_W-1:0] ptr;
+    longint unsigned start;
+    longint unsigned at;
+    longint unsigned release_cycle;
+    int unsigned detail;
+    logic [31:0] value;
+
+    // waiting: behind two medium jobs the third cannot get an input half
+    setup(3, 32'h0);
+    first = place(MEDIUM);
+    second = place(MEDIUM);
+    ptr = place(SMALL);
+    doorbell(at);
+    repeat (300) @(posedge i_clk);
+    reg_expect(REG_DESC_HEAD, 32'(desc_tail), "abort waiting: every job fetched");
+    abort(ptr, at);
+    wait_record(ptr, "abort waiting");
+    check_clean(first, "abort waiting, first job");
+    check_clean(second, "abort waiting, second job");
+    expect_error(ptr, ERR_ABORT, STEP_WAITING, "abort waiting");
+    recovery_figure("abort waiting", ptr, at, 1'b0);
+    consume(ptr);
+    expect_no_irq_event("abort waiting");
+    recover(SMALL, "abort waiting");
+
+    // load, oldest and behind a medium job
+    for (int younger = 0; younger < 2; younger++) begin
+      setup(3, 32'h0);
+      start = cycle;
+      if (younger != 0) first = place(MEDIUM);
+      ptr = place(LONG_LOAD);
+      doorbell(at);
+      wait_event("ar", source_of(LONG_LOAD), source_end(LONG_LOAD), start, at, "abort in load");
+      while (cycle < at + 100) @(posedge i_clk);
+      abort(ptr, at);
+      wait_record(ptr, "abort in load");
+      if (younger != 0) check_clean(first, "abort in load, job ahead");
+      expect_error(ptr, ERR_ABORT, STEP_LOAD, "abort in load");
+      recovery_figure("abort in load", ptr, at, younger == 0);
+      consume(ptr);
+      expect_no_irq_event("abort in load");
+      recover(SMALL, "abort in load");
+    end
+
+    // execute, oldest
+    setup(3, 32'h0);
+    start = cycle;
+    post(MEDIUM, ptr);
+    wait_event("r", source_end(MEDIUM) - 8, source_end(MEDIUM), start, at, "abort in execute");
+    while (cycle < at + 300) @(posedge i_clk);
+    abort(ptr, at);
+    wait_record(ptr, "abort in execute");
+    expect_error(ptr, ERR_ABORT, STEP_EXECUTE, "abort in execute");
+    recovery_figure("abort in execute", ptr, at, 1'b1);
+    consume(ptr);
+    recover(MEDIUM, "abort in execute");
+
+    // loaded and waiting for the execute step, which may count as load or as waiting
+    setup(3, 32'h0);
+    start = cycle;
+    first = place(MEDIUM);
+    ptr   = place(MEDIUM);
+    doorbell(at);
+    wait_event("r", source_end(MEDIUM) - 8, source_end(MEDIUM), start, at, "abort after load");
+    wait_event("r", source_end(MEDIUM) - 8, source_end(MEDIUM), at + 1, at, "abort after load");
+    while (cycle < at + 200) @(posedge i_clk);
+    reg_expect(REG_CPL_TAIL, 32'h0, "abort after load: first job still running");
+    abort(ptr, at);
+    wait_record(ptr, "abort after load");
+    check_clean(first, "abort after load, job ahead");
+    check_error(ptr, ERR_ABORT, STEP_WAITING, STEP_LOAD, "abort after load", detail);
+    note($sformatf("abort of a loaded job waiting for execute: step %0d", detail));
+    recovery_figure("abort after load", ptr, at, 1'b0);
+    consume(ptr);
+    recover(SMALL, "abort after load");
+
+    // execute, behind a job that has just completed
+    setup(3, 32'h0);
+    first = place(MEDIUM);
+    ptr   = place(MEDIUM);
+    doorbell(at);
+    wait_record(first, "abort in execute behind a job");
+    check_clean(first, "abort in execute behind a job, job ahead");
+    repeat (300) @(posedge i_clk);
+    abort(ptr, at);
+    wait_record(ptr, "abort in execute behind a job");
+    expect_error(ptr, ERR_ABORT, STEP_EXECUTE, "abort in execute behind a job");
+    recovery_figure("abort in execute behind a job", ptr, at, 1'b0);
+    consume(ptr);
+    recover(SMALL, "abort in execute behind a job");
+
+    // write-back, with B held so that the step cannot end before the abort
+    setup(3, 32'h0);
+    start = cycle;
+    wfec_tb_top.u_axi.set_hold_b(1'b1);
+    post(LONG_EXEC, ptr);
+    wait_event("aw", output_of(LONG_EXEC), output_end(LONG_EXEC), start, at, "abort in write-back");
+    abort(ptr, at);
+    repeat (200) @(posedge i_clk);
+    reg_expect(REG_CPL_TAIL, 32'h0, "abort in write-back: record before the responses");
+    @(negedge i_clk);
+    wfec_tb_top.u_axi.set_hold_b(1'b0);
+    release_cycle = cycle;
+    wait_record(ptr, "abort in write-back");
+    expect_error(ptr, ERR_ABORT, STEP_WRITE_BACK, "abort in write-back");
+    recovery_figure("abort in write-back", ptr, release_cycle, 1'b1);
+    consume(ptr);
+    reg_read(REG_IRQ_STATUS, value);
+    check(value[2:1] == 2'b00, $sformatf("abort in write-back: IRQ_STATUS %h", value));
+    recover(LONG_EXEC, "abort in write-back");
+    recover(SMALL, "abort in write-back");
+  endtask
+
+  // An abort lands in the last half-iteration of one job while the job ahead has its output
+  // write in flight (B held) and the completion ring is full.
+  task test_abort_full();
+    logic [PTR_W-1:0] fill[4];
+    logic [PTR_W-1:0] ahead;
+    logic [PTR_W-1:0] ptr;
+    logic [PTR_W-1:0] behind;
+    longint unsigned start;
+    longint unsigned loaded;
+    longint unsigned at;
+
+    setup(2, 32'h0);
+    foreach (fill[i]) fill[i] = place(SMALL);
+    doorbell(at);
+    wait_record(fill[3], "abort with a full ring");
+    foreach (fill[i]) check_clean(fill[i], "abort with a full ring, filling job");
+
+    start = cycle;
+    wfec_tb_top.u_axi.set_hold_b(1'b1);
+    ahead = place(SMALL);
+    ptr = place(LONG_EXEC);
+    behind = place(SMALL);
+    doorbell(at);
+    wait_event("aw", output_of(SMALL), output_end(SMALL), start, at, "abort with a full ring");
+
+    // The execute step begins after the last source beat. Half-iteration 1 ends by
+    // M + 48 = 1,584 cycles and the last one lasts at least M = 1,536 more.
+    wait_event("r", source_end(LONG_EXEC) - 8, source_end(LONG_EXEC), start, loaded,
+               "abort with a full ring");
+    while (cycle < loaded + 1584 + 700) @(posedge i_clk);
+    reg_expect(REG_CPL_TAIL, 32'h4, "abort with a full ring: records before the abort");
+    abort(ptr, at);
+    repeat (500) @(posedge i_clk);
+    reg_expect(REG_CPL_TAIL, 32'h4, "abort with a full ring: records while B is held");
+    reg_expect(REG_STATUS, 32'h0000_0303, "abort with a full ring: STATUS while B is held");
+    @(negedge i_clk);
+    wfec_tb_top.u_axi.set_hold_b(1'b0);
+    repeat (500) @(posedge i_clk);
+    reg_expect(REG_CPL_TAIL, 32'h4, "abort with a full ring: records while the ring is full");
+
+    // the consumer frees the ring, then every record follows in order
+    consume(fill[3]);
+    at = apb.last_cycle;
+    wait_record(behind, "abort with a full ring");
+    check_clean(ahead, "abort with a full ring, job ahead");
+    expect_error(ptr, ERR_ABORT, STEP_EXECUTE, "abort with a full ring");
+    check_clean(behind, "abort with a full ring, job behind");
+    recovery_figure("abort with a full ring", ptr, at, 1'b0);
+    consume(behind);
+    expect_no_irq_event("abort with a full ring");
+    recover(LONG_EXEC, "abort with a full ring");
+  endtask
+
+  task expect_abort_miss(string what);
+    logic [31:0] value;
+    for (int i = 0; i < 20; i++) begin
+      reg_read(REG_IRQ_STATUS, value);
+      if (value[IRQ_ABORT_MISS]) break;
+    end
+    check(value[IRQ_ABORT_MISS], $sformatf("%s: IRQ_STATUS %h, abort miss expected", what, value));
+    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_ABORT_MISS);
+    reg_expect(REG_IRQ_STATUS, 32'h0, {what, ": IRQ_STATUS after the clear"}, 32'h6);
+  endtask
+
+  task test_abort_miss();
+    logic [PTR_W-1:0] fill[2];
+    logic [PTR_W-1:0] ptr;
+    logic [PTR_W-1:0] running;
+    longint unsigned start;
+    longint unsigned at;
+
+    // posted while fetching is off
+    setup(3, 32'h0);
+    reg_write(REG_CTRL, 32'h0);
+    ptr = place(SMALL);
+    doorbell(at);
+    abort(ptr, at);
+    expect_abort_miss("abort of a job not fetched");
+    reg_expect(REG_DESC_HEAD, 32'h0, "abort of a job not fetched: DESC_HEAD");
+    reg_write(REG_CTRL, 32'h1);
+    wait_record(ptr, "abort of a job not fetched");
+    check_clean(ptr, "abort of a job not fetched");
+    consume(ptr);
+
+    // an index beyond the jobs in flight
+    start   = cycle;
+    running = place(MEDIUM);
+    doorbell(at);
+    wait_event("ar", source_of(MEDIUM), source_end(MEDIUM), start, at, "abort of an unused index");
+    abort(ptr_add(running, 1), at);
+    expect_abort_miss("abort of an unused index");
+    wait_record(running, "abort of an unused index");
+    check_clean(running, "abort of an unused index, running job");
+    consume(running);
+
+    // a record already written
+    abort(running, at);
+    expect_abort_miss("abort of a completed job");
+    repeat (200) @(posedge i_clk);
+    reg_expect(REG_CPL_TAIL, 32'(cpl_head), "abort of a completed job: CPL_TAIL");
+    check_clean(running, "abort of a completed job, record after the abort");
+
+    // a record formed and waiting for ring space
+    setup(1, 32'h0);
+    foreach (fill[i]) fill[i] = place(SMALL);
+    doorbell(at);
+    wait_record(fill[1], "abort of a formed record");
+    start = cycle;
+    ptr   = place(SMALL);
+    doorbell(at);
+    wait_event("b", output_of(SMALL), output_end(SMALL), start, at, "abort of a formed record");
+    repeat (300) @(posedge i_clk);
+    reg_expect(REG_CPL_TAIL, 32'h2, "abort of a formed record: ring full");
+    abort(ptr, at);
+    expect_abort_miss("abort of a formed record");
+    foreach (fill[i]) check_clean(fill[i], "abort of a formed record, filling job");
+    consume(fill[1]);
+    wait_record(ptr, "abort of a formed record");
+    check_clean(ptr, "abort of a formed record");
+    consume(ptr);
+    expect_no_irq_event("abort of a formed record");
+  endtask
+
+  // Ring of two with three jobs. The third reuses index 0 once the first has completed, and
+  // the abort must stop only the third.
+  task test_small_ring();
+    logic [PTR_W-1:0] first;
+    logic [PTR_W-1:0] second;
+    logic [PTR_W-1:0] third;
+    longint unsigned start;
+    longint unsigned at;
+
+    setup(1, 32'h0);
+    start  = cycle;
+    first  = place(SMALL);
+    second = place(MEDIUM);
+    doorbell(at);
+
+    // slot 0 is written again only after its job has completed
+    wait_record(first, "small ring");
+    check_clean(first, "small ring, first job");
+    consume(first);
+    third = place(LONG_LOAD);
+    doorbell(at);
+    wait_event("ar", source_of(LONG_LOAD), source_end(LONG_LOAD), start, at, "small ring");
+    repeat (100) @(posedge i_clk);
+    abort(third, at);
+    wait_record(third, "small ring");
+    check_clean(second, "small ring, second job");
+    expect_error(third, ERR_ABORT, STEP_LOAD, "small ring, third job");
+    recovery_figure("abort in load, ring of two", third, at, 1'b0);
+    consume(third);
+    expect_no_irq_event("small ring");
+    recover(SMALL, "small ring");
+  endtask
+endclass
