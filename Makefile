@@ -8,9 +8,7 @@ NUM_CORES ?= $(shell nproc)
 # every dv/unit/<unit>/run.sh runs, and these must be there
 UNIT_TBS := arp siso vit
 
-# units whose mutants join the run, once their tests pass
-# wfec_llr_buf and wfec_vit wait for their survivors to be resolved (README, known issues)
-MUTANT_UNITS ?= wfec_ctrl wfec_dma wfec_ratedm wfec_arp wfec_siso wfec_iter wfec_enc
+MUTANT_UNITS ?= $(shell awk '!/^\#/ { print $$1 }' dv/mutants/units.tsv)
 MUTANT_TIMEOUT ?= 900
 
 # keep yosys and abc temporaries on a short path
@@ -40,19 +38,32 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 test:
-	@failed=""; \
-	$(PYTHON) -m pytest -q dv/model/tests || failed="$$failed model"; \
-	$(PYTHON) dv/run_tests.py -j $(JOBS) || failed="$$failed run_tests"; \
+	@mkdir -p $(BUILD); failed=""; passes=0; fails=0; \
+	$(PYTHON) -m pytest -q dv/model/tests > $(BUILD)/model_tests.log 2>&1; status=$$?; \
+	cat $(BUILD)/model_tests.log; \
+	counts=$$(tail -n 1 $(BUILD)/model_tests.log | awk '{ for (i = 2; i <= NF; i++) { \
+	  if ($$i ~ /^passed/) p += $$(i - 1); if ($$i ~ /^(failed|error)/) f += $$(i - 1) } } \
+	  END { print p + 0, f + 0 }'); \
+	passes=$${counts% *}; fails=$${counts#* }; \
+	if [ $$status -ne 0 ]; then failed="$$failed model"; [ $$fails -gt 0 ] || fails=1; fi; \
+	$(PYTHON) dv/run_tests.py -j $(JOBS) > $(BUILD)/run_tests.log 2>&1; status=$$?; \
+	cat $(BUILD)/run_tests.log; \
+	counts=$$(tail -n 1 $(BUILD)/run_tests.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1 \2/p'); \
+	if [ -n "$$counts" ]; then \
+	  passes=$$((passes + $${counts% *})); fails=$$((fails + $${counts#* })); \
+	else fails=$$((fails + 1)); fi; \
+	if [ $$status -ne 0 ]; then failed="$$failed run_tests"; [ -n "$$counts" ] && [ $${counts#* } -gt 0 ] || fails=$$((fails + 1)); fi; \
 	for unit in $(UNIT_TBS); do \
-	  [ -f dv/unit/$$unit/run.sh ] || { echo "dv/unit/$$unit/run.sh is missing"; failed="$$failed $$unit"; }; \
+	  [ -f dv/unit/$$unit/run.sh ] || { echo "dv/unit/$$unit/run.sh is missing"; failed="$$failed $$unit"; fails=$$((fails + 1)); }; \
 	done; \
 	for script in dv/unit/*/run.sh; do \
 	  [ -f $$script ] || continue; \
 	  echo "unit testbench: $$script"; \
-	  bash $$script || failed="$$failed $$script"; \
+	  if bash $$script; then passes=$$((passes + 1)); else failed="$$failed $$script"; fails=$$((fails + 1)); fi; \
 	done; \
-	if [ -n "$$failed" ]; then echo "test failed:$$failed"; exit 1; fi; \
-	echo "test: all passed"
+	[ -z "$$failed" ] || echo "test failed:$$failed"; \
+	echo "test: $$passes passed, $$fails failed"; \
+	[ -z "$$failed" ]
 
 formal:
 	@files="$(wildcard formal/*/*.sby)"; \
@@ -81,9 +92,10 @@ formal:
 coverage:
 	$(PYTHON) scripts/coverage.py --build $(BUILD)/cov --jobs $(JOBS)
 
+# mutants share the cores, two compile jobs each
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) \
-	  --timeout $(MUTANT_TIMEOUT) $(MUTANT_UNITS)
+	  --build-jobs 2 --timeout $(MUTANT_TIMEOUT) $(MUTANT_UNITS)
 
 mutants-draw:
 	$(PYTHON) dv/mutants/mutants.py draw

@@ -21,6 +21,37 @@ consumer reads each completion, advances ``CPL_HEAD`` and compares the record
 (words 0, 1 and 3) and every expected output byte. A cycle watchdog fails a
 test that hangs.
 
+Every test is a method of a class declared inside its module, and the module's
+``run`` task only picks the method by name.
+
+=============================  ================================================
+file                           contents
+=============================  ================================================
+``wfec_tb_top.sv``             clock, reset, DUT, test selection and verdict
+``wfec_tb_apb_if.sv``          APB signals and the access task
+``wfec_tb_apb_pkg.sv``         class ``wfec_tb_apb``, the one caller of the
+                               access task
+``wfec_tb_axi_mem.sv``         AXI4 memory model and its assertions
+``wfec_tb_runner.sv``          scenario tests
+``wfec_tb_directed.sv``        ``builtin_*`` tests other than the error tests
+``wfec_tb_err.sv``             error tests, their job catalogue and dispatcher
+``wfec_tb_err_firmware.svh``   firmware and record checks of the error tests
+``wfec_tb_err_faults.svh``     bus, admission, parity and fetch faults
+``wfec_tb_err_aborts.svh``     aborts and the ring of two
+``wfec_tb_err_halts.svh``      watchdog, drain limit and fatal halts
+``wfec_tb_pkg.sv``             status counters, checks, scenario reader,
+                               scoreboard
+=============================  ================================================
+
+Verilator copies a module or interface task into every caller and turns each
+process into one C++ function, whereas a class method is compiled once. Tests
+and helpers are therefore class methods, and APB accesses go through
+``wfec_tb_apb``. With tasks in modules the scenario process alone was one
+function of 115,000 lines and the testbench had to be compiled at ``-O0``.
+Now no testbench function exceeds about 1,300 lines, and the testbench is
+compiled at Verilator's default optimization, so tests also run several times
+faster.
+
 Scenario tests
 --------------
 

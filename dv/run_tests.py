@@ -7,6 +7,7 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -28,8 +29,7 @@ SELFTEST_FILES = ['rtl/wfec_pkg.sv', 'dv/tb/wfec_tb_pkg.sv',
                   'dv/tb/wfec_tb_axi_mem.sv', 'dv/tb/wfec_tb_selftest.sv']
 VERILATOR = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal',
              '-Wno-WIDTHEXPAND', '-Wno-WIDTHTRUNC', '--timescale', '1ns/1ps',
-             '+incdir+dv/tb',
-             '--build-jobs', str(min(8, os.cpu_count() or 2))]
+             '+incdir+dv/tb', '--build-jobs', str(min(8, os.cpu_count() or 2))]
 
 BUILTIN = ['builtin_regs', 'builtin_ring', 'builtin_irq', 'builtin_fatal',
            'builtin_reset', 'builtin_admit']
@@ -84,7 +84,8 @@ def build_one(name, top, sources, extra):
                                    '-o', name] + sources
 
     # skip verilating when no source and no option changed
-    digest = hashlib.sha256(' '.join(command).encode())
+    jobs = command.index('--build-jobs')
+    digest = hashlib.sha256(' '.join(command[:jobs] + command[jobs + 2:]).encode())
     for path in sorted((ROOT / 'rtl').glob('*')) + sorted(TB_DIR.glob('*.svh')) + \
             [ROOT / s for s in sources]:
         if path.is_file():
@@ -157,14 +158,29 @@ def simulate(binary, args, log, timeout):
     return 'FAIL', detail, seconds
 
 
-def scenario(case, out_name=None):
+SCENARIOS = {}
+SCENARIO_LOCK = threading.Lock()
+
+
+# every case is generated once per run; tests that share it read the same file
+def scenario(case):
+    with SCENARIO_LOCK:
+        if case not in SCENARIOS:
+            SCENARIOS[case] = (threading.Lock(), [])
+        lock, result = SCENARIOS[case]
+    with lock:
+        if not result:
+            result.append(generate(case))
+    return result[0]
+
+
+def generate(case):
     path = CASES / f'{case}.json'
     if not path.exists():
         return None, 'MISSING', f'no case file {path.relative_to(ROOT)}'
     if not GENERATOR.exists():
         return None, 'MISSING', f'no generator {GENERATOR.relative_to(ROOT)}'
-    # tests that share a case run in parallel, so each writes its own copy
-    out = BUILD / f'{out_name or case}.scn'
+    out = BUILD / f'{case}.scn'
     done = subprocess.run([sys.executable, str(GENERATOR), str(path), '-o',
                            str(out)],
                           cwd=ROOT, capture_output=True, text=True)
@@ -184,7 +200,7 @@ def run_test(name, binaries, seed, timeout):
         return simulate(tb, common + [f'+test={name}'], log, timeout)
     if name in ERROR_TESTS:
         started = time.monotonic()
-        scn, status, detail = scenario(ERROR_CATALOG, name)
+        scn, status, detail = scenario(ERROR_CATALOG)
         if scn is None:
             return status, detail, time.monotonic() - started
         status, detail, _ = simulate(
@@ -216,11 +232,17 @@ def main():
                         help='Verilator seed for random initial state')
     parser.add_argument('--timeout', type=int, default=DEFAULT_TIMEOUT,
                         help='seconds per test')
+    parser.add_argument('--build-jobs', type=int,
+                        help='C++ compile jobs (default the cores, at most 8)')
     parser.add_argument('--list', action='store_true', help='list the tests')
+    parser.add_argument('--results', type=Path,
+                        help='write every test status to this JSON file')
     parser.add_argument('--build', type=Path, default=BUILD,
                         help='build and log folder (default build/tb)')
     args = parser.parse_args()
     BUILD = args.build.resolve()
+    if args.build_jobs:
+        VERILATOR[VERILATOR.index('--build-jobs') + 1] = str(args.build_jobs)
 
     known_tests = all_tests()
     if args.list:
@@ -249,6 +271,11 @@ def main():
         results[name] = ('MISSING', 'no such test', 0.0)
         report(name, results[name], known)
 
+    if args.results:
+        args.results.write_text(json.dumps({
+            'built': binaries[0] is not None,
+            'tests': {name: status for name, (status, _, _) in results.items()}},
+            indent=1) + '\n')
     passed = sum(1 for status, _, _ in results.values() if status == 'PASS')
     failed = len(results) - passed
     unlisted = [n for n, (status, _, _) in results.items()

@@ -2,6 +2,7 @@
 import argparse
 import concurrent.futures
 import hashlib
+import json
 import re
 import shutil
 import subprocess
@@ -14,7 +15,9 @@ HERE = ROOT / 'dv' / 'mutants'
 TABLE = HERE / 'table.tsv'
 UNITS = HERE / 'units.tsv'
 WAIVED = HERE / 'waived.tsv'
+PROVED = HERE / 'proved.tsv'
 SEED = 'wfec-mutants'
+NEAR_LINES = 25
 COLUMNS = ['id', 'file', 'line', 'old', 'new', 'unit', 'kind', 'operator', 'test']
 HEADER = (
     '# Deliberate test bugs. Each row is one fault, applied only to a copy of the tree in\n'
@@ -214,21 +217,45 @@ def shuffled(lines):
     return result.stdout.splitlines()
 
 
-def copy_tree(target):
+def copy_tree(target, parts=None):
     if target.exists():
         shutil.rmtree(target)
-    shutil.copytree(ROOT, target, ignore=shutil.ignore_patterns('build', '.git', '__pycache__'))
+    ignore = shutil.ignore_patterns('build', '.git', '__pycache__')
+    if parts is None:
+        shutil.copytree(ROOT, target, ignore=ignore)
+        return
+    target.mkdir(parents=True)
+    for part in parts:
+        shutil.copytree(ROOT / part, target / part, ignore=ignore)
+
+
+# the line number is a hint, so rows survive edits above them
+def locate(tree, row):
+    path = tree / row['file']
+    if not path.is_file():
+        return None, f"{row['file']} is missing"
+    lines = path.read_text().splitlines(keepends=True)
+    hits = [i for i, text in enumerate(lines) if text.strip() == row['old']]
+    hint = int(row['line']) - 1
+    if hint in hits:
+        return hint, None
+    near = [i for i in hits if abs(i - hint) <= NEAR_LINES]
+    if len(near) == 1:
+        return near[0], None
+    if len(hits) == 1:
+        return hits[0], None
+    if not hits:
+        return None, f"old text not found in {row['file']}"
+    return None, f"old text found {len(hits)} times in {row['file']}, " \
+        f"{len(near)} of them within {NEAR_LINES} lines of {row['line']}"
 
 
 def apply_row(tree, row):
+    index, _ = locate(tree, row)
+    if index is None:
+        return False
     path = tree / row['file']
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row['line']) - 1
-    if not (0 <= index < len(lines) and lines[index].strip() == row['old']):
-        hits = [i for i, text in enumerate(lines) if text.strip() == row['old']]
-        if len(hits) != 1:
-            return False
-        index = hits[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row['new'] + '\n'
     path.write_text(''.join(lines))
@@ -285,27 +312,95 @@ def draw(_):
     print(f'{len(rows)} rows in {TABLE.relative_to(ROOT)}')
 
 
-def run_test(tree, test, timeout):
-    try:
-        result = subprocess.run(['bash', '-c', test], cwd=tree, capture_output=True,
-                                timeout=timeout)
-    except subprocess.TimeoutExpired:
+SUITE = 'python3 dv/run_tests.py -j 2'
+# a unit script that fails without leaving its binary did not build
+UNIT_BINARIES = {
+    'bash dv/unit/arp/run.sh': 'build/arp_unit/obj/Vtb_arp',
+    'bash dv/unit/siso/run.sh': 'build/siso/obj/tb_wfec_siso',
+    'bash dv/unit/vit/run.sh': 'build/vit/obj/tb_wfec_vit',
+}
+# what a mutant tree needs: the sources and the tests
+TREE_PARTS = ['rtl', 'dv']
+# a top-level status that kills; TIMEOUT is wall-clock time and never kills
+KILLING = {'FAIL', 'CRASH'}
+
+
+def suite_tests(test):
+    """Test names of a suite command, [] for the whole suite, None for another command."""
+    if test != SUITE and not test.startswith(SUITE + ' '):
         return None
-    (tree / 'test.log').write_bytes(result.stdout + result.stderr)
+    return test[len(SUITE):].split()
+
+
+def timed(command, cwd, timeout, log):
+    try:
+        result = subprocess.run(command, cwd=cwd, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired as expired:
+        log.write_bytes(expired.stdout or b'')
+        return None
+    log.write_bytes(result.stdout)
     return result.returncode
 
 
-def run_one(row, build, timeout):
-    tree = build / row['id']
-    copy_tree(tree)
-    if not apply_row(tree, row):
-        return 'line gone'
-    if not builds(tree):
-        return 'no build'
-    code = run_test(tree, row['test'], timeout)
-    if code is None:
-        return 'timeout'
-    return 'killed' if code != 0 else 'survived'
+class Runner:
+    def __init__(self, args):
+        self.build = Path(args.build).resolve()
+        self.timeout = args.timeout
+        self.build_jobs = args.build_jobs
+
+    def suite(self, tree, names, tag):
+        """Statuses of the named suite tests in tree, or a reason they did not run."""
+        results = self.build / f'{tag}.json'
+        results.unlink(missing_ok=True)
+        command = [sys.executable, 'dv/run_tests.py', '-j', '1', '--build-jobs',
+                   str(self.build_jobs), '--build', str(self.build / tag / 'tb'),
+                   '--results', str(results)] + names
+        code = timed(command, tree, self.timeout, self.build / f'{tag}.log')
+        if code is None:
+            return None, 'timeout'
+        if not results.exists():
+            return None, f'no results, exit {code}'
+        data = json.loads(results.read_text())
+        if not data['built']:
+            return None, 'no build'
+        return data['tests'], None
+
+    def unit(self, tree, test, tag):
+        binary = UNIT_BINARIES.get(test)
+        if binary is None:
+            sys.exit(f'{test}: no known binary, so a build error cannot be told from a kill')
+        code = timed(['bash', '-c', test], tree, self.timeout, self.build / f'{tag}.log')
+        if code is None:
+            return 'timeout'
+        if code != 0 and not (tree / binary).exists():
+            return 'no build'
+        return 'killed' if code != 0 else 'survived'
+
+    def mutant(self, row):
+        tree = self.build / row['id'] / 'tree'
+        copy_tree(tree, TREE_PARTS)
+        if not apply_row(tree, row):
+            return 'line gone'
+        names = suite_tests(row['test'])
+        if names is None:
+            return self.unit(tree, row['test'], row['id'])
+        statuses, reason = self.suite(tree, names, row['id'])
+        if statuses is None:
+            return reason
+        if any(status in KILLING for status in statuses.values()):
+            return 'killed'
+        if all(status == 'PASS' for status in statuses.values()):
+            return 'survived'
+        return 'not run: ' + ', '.join(f'{name} {status}' for name, status in statuses.items()
+                                       if status != 'PASS')
+
+    def proof(self, row, command):
+        log = self.build / f"{row['id']}.proof.log"
+        code = timed(['bash', '-c', command.replace('{build}', str(self.build / row['id'] /
+                                                                   'proof'))],
+                      ROOT, self.timeout, log)
+        return code == 0, 'timeout' if code is None else f'exit {code}'
 
 
 def run(args):
@@ -316,53 +411,93 @@ def run(args):
     if missing:
         sys.exit(f'no mutants drawn for {" ".join(sorted(missing))}')
     waived = {row[0]: row[1] for row in read_tsv(WAIVED)}
-    if len(waived) > 2:
-        sys.exit('at most two mutants may be waived')
-    build = Path(args.build).resolve()
-    build.mkdir(parents=True, exist_ok=True)
+    if len(waived) > 2 or not all(reason.strip() for reason in waived.values()):
+        sys.exit('at most two mutants may be waived, each with its reason')
+    proved = {row[0]: row[1:] for row in read_tsv(PROVED)}
 
-    # a kill only counts against a test that passes on the sources; the suite's
-    # named tests share one baseline run, so the testbench is built once for them
-    suite = 'python3 dv/run_tests.py -j 2'
+    # every row must find its line before anything runs
+    lost = []
+    for row in rows:
+        index, problem = locate(ROOT, row)
+        if index is None:
+            lost.append(f"{row['id']}: {problem}")
+    if lost:
+        sys.exit('mutant rows whose line is not found:\n  ' + '\n  '.join(lost))
+
+    runner = Runner(args)
+    runner.build.mkdir(parents=True, exist_ok=True)
+    pool = concurrent.futures.ThreadPoolExecutor(args.jobs)
+
+    # a proof that runs and passes settles its mutant, anything else leaves it to the tests
+    proofs = {row['id']: pool.submit(runner.proof, row, proved[row['id']][0])
+              for row in rows if row['id'] in proved}
+    evidence = {key: future.result() for key, future in proofs.items()}
+    testing = [row for row in rows if not evidence.get(row['id'], (False,))[0]]
+
+    # a kill only counts against tests that pass on the sources, in the same build
+    baseline = runner.build / 'baseline'
+    copy_tree(baseline, TREE_PARTS)
     named = set()
     whole = False
-    others = set()
-    for row in rows:
-        if row['test'].startswith(suite):
-            names = row['test'][len(suite):].split()
+    units = set()
+    for row in testing:
+        names = suite_tests(row['test'])
+        if names is None:
+            units.add(row['test'])
+        else:
             whole = whole or not names
             named.update(names)
-        else:
-            others.add(row['test'])
-    tests = sorted(others)
+    checks = {test: pool.submit(runner.unit, baseline, test, 'baseline_' + test.split('/')[-2])
+              for test in sorted(units)}
     if whole or named:
-        tests.append(suite + ('' if whole else ' ' + ' '.join(sorted(named))))
-
-    def baseline(index):
-        tree = build / f'baseline{index}'
-        copy_tree(tree)
-        return run_test(tree, tests[index], args.timeout)
-
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        status = list(pool.map(baseline, range(len(tests))))
-    broken = [test for test, code in zip(tests, status) if code != 0]
+        checks['suite'] = pool.submit(runner.suite, baseline, [] if whole else sorted(named),
+                                      'baseline_suite')
+    broken = []
+    for test, future in checks.items():
+        result = future.result()
+        if test == 'suite':
+            statuses, reason = result
+            if statuses is None:
+                broken.append(f'suite: {reason}')
+            else:
+                broken += [f'{name}: {status}' for name, status in statuses.items()
+                           if status != 'PASS']
+        elif result != 'survived':
+            broken.append(f"{test}: {'fails' if result == 'killed' else result}")
     if broken:
-        sys.exit('tests fail without a mutant: ' + '; '.join(broken))
+        sys.exit(f'tests fail without a mutant, see {runner.build}:\n  ' +
+                 '\n  '.join(broken))
 
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, build, args.timeout), rows))
+    # longest first: top-level builds before unit testbenches
+    order = sorted(testing, key=lambda row: suite_tests(row['test']) is None)
+    futures = {row['id']: pool.submit(runner.mutant, row) for row in order}
     lines = []
     failed = 0
-    for row, result in zip(rows, results):
-        if result == 'survived' and row['id'] in waived:
-            result = 'waived: ' + waived[row['id']]
-        elif result != 'killed':
-            failed += 1
-        lines.append(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{row['operator']}\t{result}")
-    (build / 'results.tsv').write_text('\n'.join(lines) + '\n')
+    counts = {}
+    for row in rows:
+        key = row['id']
+        if evidence.get(key, (False,))[0]:
+            result = f'proved equivalent: {proved[key][1]} ({proved[key][0]})'
+            kind = 'proved'
+        else:
+            result = futures[key].result()
+            kind = result
+            if result == 'survived' and key in waived:
+                result = 'waived: ' + waived[key]
+                kind = 'waived'
+            elif result == 'survived' and key in evidence:
+                result = f'survived, proof failed ({evidence[key][1]})'
+            if kind not in ('killed', 'waived'):
+                kind = 'survived' if result.startswith('survived') else 'not run'
+                failed += 1
+        counts[kind] = counts.get(kind, 0) + 1
+        lines.append(f"{key}\t{row['unit']}\t{row['kind']}\t{row['operator']}\t{result}")
+    pool.shutdown()
+    (runner.build / 'results.tsv').write_text('\n'.join(lines) + '\n')
     print('\n'.join(lines))
-    killed = sum(result == 'killed' for result in results)
-    print(f'{killed} killed, {failed} not killed, {len(rows)} mutants')
+    print(', '.join(f'{counts.get(kind, 0)} {kind}'
+                    for kind in ('killed', 'proved', 'waived', 'survived', 'not run')) +
+          f', {len(rows)} mutants')
     sys.exit(1 if failed else 0)
 
 
@@ -374,7 +509,10 @@ def main():
     runner.add_argument('units', nargs='*')
     runner.add_argument('--build', default=str(ROOT / 'build' / 'mutants'))
     runner.add_argument('--jobs', type=int, default=2)
-    runner.add_argument('--timeout', type=int, default=900)
+    runner.add_argument('--timeout', type=int, default=900,
+                        help='wall-clock seconds for one build and its tests')
+    runner.add_argument('--build-jobs', type=int, default=2,
+                        help='C++ compile jobs inside each top-level build')
     runner.set_defaults(handler=run)
     args = parser.parse_args()
     args.handler(args)
