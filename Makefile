@@ -37,29 +37,43 @@ elab:
 	  || { echo "elab: undriven nets above"; exit 1; }
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
+# model tests, the top-level suite and the unit testbenches run side by side
 test:
 	@mkdir -p $(BUILD); failed=""; passes=0; fails=0; \
-	$(PYTHON) -m pytest -q dv/model/tests > $(BUILD)/model_tests.log 2>&1; status=$$?; \
-	cat $(BUILD)/model_tests.log; \
-	counts=$$(tail -n 1 $(BUILD)/model_tests.log | awk '{ for (i = 2; i <= NF; i++) { \
-	  if ($$i ~ /^passed/) p += $$(i - 1); if ($$i ~ /^(failed|error)/) f += $$(i - 1) } } \
-	  END { print p + 0, f + 0 }'); \
-	passes=$${counts% *}; fails=$${counts#* }; \
-	if [ $$status -ne 0 ]; then failed="$$failed model"; [ $$fails -gt 0 ] || fails=1; fi; \
-	$(PYTHON) dv/run_tests.py -j $(JOBS) > $(BUILD)/run_tests.log 2>&1; status=$$?; \
-	cat $(BUILD)/run_tests.log; \
-	counts=$$(tail -n 1 $(BUILD)/run_tests.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1 \2/p'); \
-	if [ -n "$$counts" ]; then \
-	  passes=$$((passes + $${counts% *})); fails=$$((fails + $${counts#* })); \
-	else fails=$$((fails + 1)); fi; \
-	if [ $$status -ne 0 ]; then failed="$$failed run_tests"; [ -n "$$counts" ] && [ $${counts#* } -gt 0 ] || fails=$$((fails + 1)); fi; \
+	{ $(PYTHON) -m pytest -q dv/model/tests > $(BUILD)/model_tests.log 2>&1; \
+	  echo $$? > $(BUILD)/model_tests.status; } & \
+	{ $(PYTHON) dv/run_tests.py -j $(JOBS) > $(BUILD)/run_tests.log 2>&1; \
+	  echo $$? > $(BUILD)/run_tests.status; } & \
 	for unit in $(UNIT_TBS); do \
 	  [ -f dv/unit/$$unit/run.sh ] || { echo "dv/unit/$$unit/run.sh is missing"; failed="$$failed $$unit"; fails=$$((fails + 1)); }; \
 	done; \
 	for script in dv/unit/*/run.sh; do \
 	  [ -f $$script ] || continue; \
-	  echo "unit testbench: $$script"; \
-	  if bash $$script; then passes=$$((passes + 1)); else failed="$$failed $$script"; fails=$$((fails + 1)); fi; \
+	  log=$(BUILD)/unit_$$(basename $$(dirname $$script)); rm -f $$log.status; \
+	  { bash $$script > $$log.log 2>&1; echo $$? > $$log.status; } & \
+	done; \
+	wait; \
+	cat $(BUILD)/model_tests.log; \
+	counts=$$(tail -n 1 $(BUILD)/model_tests.log | awk '{ for (i = 2; i <= NF; i++) { \
+	  if ($$i ~ /^passed/) p += $$(i - 1); if ($$i ~ /^(failed|error)/) f += $$(i - 1) } } \
+	  END { print p + 0, f + 0 }'); \
+	passes=$$((passes + $${counts% *})); fails=$$((fails + $${counts#* })); \
+	if [ "$$(cat $(BUILD)/model_tests.status)" != 0 ]; then \
+	  failed="$$failed model"; [ $${counts#* } -gt 0 ] || fails=$$((fails + 1)); \
+	fi; \
+	cat $(BUILD)/run_tests.log; \
+	counts=$$(tail -n 1 $(BUILD)/run_tests.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1 \2/p'); \
+	[ -n "$$counts" ] || counts="0 1"; \
+	passes=$$((passes + $${counts% *})); fails=$$((fails + $${counts#* })); \
+	if [ "$$(cat $(BUILD)/run_tests.status)" != 0 ]; then \
+	  failed="$$failed run_tests"; [ $${counts#* } -gt 0 ] || fails=$$((fails + 1)); \
+	fi; \
+	for script in dv/unit/*/run.sh; do \
+	  [ -f $$script ] || continue; \
+	  log=$(BUILD)/unit_$$(basename $$(dirname $$script)); \
+	  echo "unit testbench: $$script"; cat $$log.log; \
+	  if [ "$$(cat $$log.status 2>/dev/null)" = 0 ]; then passes=$$((passes + 1)); \
+	  else failed="$$failed $$script"; fails=$$((fails + 1)); fi; \
 	done; \
 	[ -z "$$failed" ] || echo "test failed:$$failed"; \
 	echo "test: $$passes passed, $$fails failed"; \

@@ -153,11 +153,47 @@ Mutants
 -------
 
 ``dv/mutants/table.tsv`` holds one-line faults drawn by ``dv/mutants/mutants.py``
-across the units. They are deliberate test bugs, applied only to a copy of the
-tree under ``build/mutants``. A mutant of a unit with its own testbench runs
-against that testbench, and every other mutant runs against the whole
-top-level suite. ``make mutants`` first checks that each named test passes on
-the unchanged sources, then counts a mutant as killed only when its test fails.
-A build error or a wall-clock time-out is not a kill. ``dv/mutants/waived.tsv``
-lists the equivalent mutants, at most two, with the reason each cannot change
-any result.
+across the units. They are deliberate test bugs, applied only to a copy of
+``rtl`` and ``dv`` under ``build/mutants/<id>``. Each row names the tests that
+kill it. A mutant of a unit with its own testbench runs against that testbench,
+and every other mutant runs against the named top-level tests. ``make mutants``
+runs the rows of every unit in ``dv/mutants/units.tsv``.
+
+A row is found by its old text, so rows survive edits and file splits. The
+hinted line is taken when it holds the text, and otherwise the one line with
+the text within 25 lines of the hint, or the one line with the text in the
+file. A row whose text is missing or ambiguous stops the run before anything
+is built.
+
+Before any mutant, the named tests run on the unchanged sources in the same
+kind of build and must pass. A mutant then ends in one of these states.
+
+====================  =========================================================
+state                 meaning
+====================  =========================================================
+killed                a named test failed, or the testbench's cycle watchdog
+                      ended it
+proved equivalent     the command in ``dv/mutants/proved.tsv`` ran and passed,
+                      so no test is run
+waived                survived, and ``dv/mutants/waived.tsv`` gives the reason
+                      it cannot change any result (at most two rows)
+survived              every named test passed, or its proof is missing or
+                      failed
+no build              the mutant did not compile
+timeout               the wall-clock limit ended the build or a test
+====================  =========================================================
+
+Only killed, proved and waived mutants pass, so a build error or a wall-clock
+time-out is never a kill. A unit script that fails without leaving its
+simulator binary counts as a build error.
+
+A top-level mutant is built with ``dv/run_tests.py --quick-build``, which
+compiles without optimization and splits the generated functions. That build
+takes about a third of the compile time of the optimized one, and the few short
+tests a mutant runs still take seconds, so the mutant run finishes sooner end
+to end. The mutants reuse the scenarios that the baseline generated. Reusing
+object files, for example through ccache, does not help, because a mutant
+changes the model's root header (compared for m08), and every generated file
+includes that header. A hierarchical build with each unit as a separate block
+was tried. It spent nearly twice the compile time of the whole flat build
+before reaching the top level, so it was not kept.

@@ -31,6 +31,12 @@ VERILATOR = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal',
              '-Wno-WIDTHEXPAND', '-Wno-WIDTHTRUNC', '--timescale', '1ns/1ps',
              '+incdir+dv/tb', '--build-jobs', str(min(8, os.cpu_count() or 2))]
 
+# for builds that run a few short tests, such as a mutant's: a third of the
+# compile time, and each test's simulation about ten times slower
+QUICK_BUILD = ['--output-split-cfuncs', '2000',
+               '-MAKEFLAGS', 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0']
+SCENARIO_SOURCE = None
+
 BUILTIN = ['builtin_regs', 'builtin_ring', 'builtin_irq', 'builtin_fatal',
            'builtin_reset', 'builtin_admit']
 
@@ -105,7 +111,7 @@ def build_one(name, top, sources, extra):
     return binary, None
 
 
-def build():
+def build(selftest_needed=True):
     missing = [f for f in rtl_files() + TB_FILES + SELFTEST_FILES
                if not (ROOT / f).exists()]
     if missing:
@@ -119,6 +125,8 @@ def build():
     if tb is None:
         print(f'build: wfec_tb failed, see {log}')
         return None, None
+    if not selftest_needed:
+        return tb, None
     selftest, log = build_one('wfec_tb_selftest', 'wfec_tb_selftest',
                               SELFTEST_FILES, [])
     if selftest is None:
@@ -175,6 +183,8 @@ def scenario(case):
 
 
 def generate(case):
+    if SCENARIO_SOURCE and (SCENARIO_SOURCE / f'{case}.scn').exists():
+        return SCENARIO_SOURCE / f'{case}.scn', None, None
     path = CASES / f'{case}.json'
     if not path.exists():
         return None, 'MISSING', f'no case file {path.relative_to(ROOT)}'
@@ -222,7 +232,7 @@ def all_tests():
 
 
 def main():
-    global BUILD
+    global BUILD, SCENARIO_SOURCE
     parser = argparse.ArgumentParser(
         description='Build the Verilator testbench and run the test suite.')
     parser.add_argument('tests', nargs='*', help='tests to run (default all)')
@@ -234,6 +244,10 @@ def main():
                         help='seconds per test')
     parser.add_argument('--build-jobs', type=int,
                         help='C++ compile jobs (default the cores, at most 8)')
+    parser.add_argument('--quick-build', action='store_true',
+                        help='compile without optimization, for a few short tests')
+    parser.add_argument('--scenarios', type=Path,
+                        help='take generated scenarios from this build folder')
     parser.add_argument('--list', action='store_true', help='list the tests')
     parser.add_argument('--results', type=Path,
                         help='write every test status to this JSON file')
@@ -243,6 +257,10 @@ def main():
     BUILD = args.build.resolve()
     if args.build_jobs:
         VERILATOR[VERILATOR.index('--build-jobs') + 1] = str(args.build_jobs)
+    if args.quick_build:
+        VERILATOR.extend(QUICK_BUILD)
+    if args.scenarios:
+        SCENARIO_SOURCE = args.scenarios.resolve()
 
     known_tests = all_tests()
     if args.list:
@@ -252,7 +270,7 @@ def main():
     unknown = [t for t in tests if t not in known_tests]
 
     BUILD.mkdir(parents=True, exist_ok=True)
-    binaries = build()
+    binaries = build('tb_selftest' in tests)
     known = read_known()
     results = {}
     if binaries[0] is None:

@@ -323,6 +323,7 @@ UNIT_BINARIES = {
 TREE_PARTS = ['rtl', 'dv']
 # a top-level status that kills; TIMEOUT is wall-clock time and never kills
 KILLING = {'FAIL', 'CRASH'}
+BASELINE = 'baseline_suite'
 
 
 def suite_tests(test):
@@ -353,9 +354,12 @@ class Runner:
         """Statuses of the named suite tests in tree, or a reason they did not run."""
         results = self.build / f'{tag}.json'
         results.unlink(missing_ok=True)
+        # unoptimized builds, and the scenarios the baseline generated
         command = [sys.executable, 'dv/run_tests.py', '-j', '1', '--build-jobs',
-                   str(self.build_jobs), '--build', str(self.build / tag / 'tb'),
+                   str(self.build_jobs), '--quick-build', '--build', str(self.build / tag / 'tb'),
                    '--results', str(results)] + names
+        if tag != BASELINE:
+            command[2:2] = ['--scenarios', str(self.build / BASELINE / 'tb')]
         code = timed(command, tree, self.timeout, self.build / f'{tag}.log')
         if code is None:
             return None, 'timeout'
@@ -451,7 +455,7 @@ def run(args):
               for test in sorted(units)}
     if whole or named:
         checks['suite'] = pool.submit(runner.suite, baseline, [] if whole else sorted(named),
-                                      'baseline_suite')
+                                      BASELINE)
     broken = []
     for test, future in checks.items():
         result = future.result()
