@@ -19,7 +19,9 @@ bursts of at most 16 beats, no 4 KB crossing, WLAST, outstanding limits,
 in-order responses, the specified AxCACHE and AxPROT). A firmware-style
 consumer reads each completion, advances ``CPL_HEAD`` and compares the record
 (words 0, 1 and 3) and every expected output byte. A cycle watchdog fails a
-test that hangs.
+test still running after 2,000,000 cycles, about 19 times the longest test
+(``tc_throughput``), so that a hanging mutant is ended by the testbench well
+before the wall-clock limit.
 
 Every test is a method of a class declared inside its module, and the module's
 ``run`` task only picks the method by name.
@@ -48,9 +50,11 @@ process into one C++ function, whereas a class method is compiled once. Tests
 and helpers are therefore class methods, and APB accesses go through
 ``wfec_tb_apb``. With tasks in modules the scenario process alone was one
 function of 115,000 lines and the testbench had to be compiled at ``-O0``.
-Now no testbench function exceeds about 1,300 lines, and the testbench is
-compiled at Verilator's default optimization, so tests also run several times
-faster.
+Now no testbench function exceeds about 1,300 lines. The testbench is compiled
+at ``-O1`` with the generated functions split at 2,000 statements. On the
+shared machine that took 162 s of CPU time, against 175 s at Verilator's
+default ``-Os`` and 109 s at ``-O0``, and its simulations ran slightly faster
+than the ``-Os`` build and about ten times faster than the ``-O0`` one.
 
 Scenario tests
 --------------
@@ -187,13 +191,13 @@ Only killed, proved and waived mutants pass, so a build error or a wall-clock
 time-out is never a kill. A unit script that fails without leaving its
 simulator binary counts as a build error.
 
-A top-level mutant is built with ``dv/run_tests.py --quick-build``, which
-compiles without optimization and splits the generated functions. That build
-takes about a third of the compile time of the optimized one, and the few short
-tests a mutant runs still take seconds, so the mutant run finishes sooner end
-to end. The mutants reuse the scenarios that the baseline generated. Reusing
-object files, for example through ccache, does not help, because a mutant
-changes the model's root header (compared for m08), and every generated file
-includes that header. A hierarchical build with each unit as a separate block
-was tried. It spent nearly twice the compile time of the whole flat build
-before reaching the top level, so it was not kept.
+A top-level mutant is built like the suite, in its own folder, with two
+compile jobs, and it runs only its named tests. It takes the scenarios that the
+baseline generated. Reusing object files, for example through ccache, does not
+help, because a mutant changes the model's root header (compared for m08), and
+every generated file includes that header. A hierarchical build with each unit
+as a separate block was tried. It spent nearly twice the CPU time of the whole
+flat build before reaching the top level, so it was not kept. A build at
+``-O0`` takes a third less compile time, but a mutant that hangs the engine
+then needs minutes to reach a test's wait limit (147 s of CPU time for the
+400,000 cycles of m11), so the mutants use the same ``-O1`` build.

@@ -27,14 +27,13 @@ TB_FILES = ['dv/tb/wfec_tb_pkg.sv', 'dv/tb/wfec_tb_apb_if.sv',
 OPTIONAL_TB_FILES = ['dv/tb/wfec_tb_cover.sv']
 SELFTEST_FILES = ['rtl/wfec_pkg.sv', 'dv/tb/wfec_tb_pkg.sv',
                   'dv/tb/wfec_tb_axi_mem.sv', 'dv/tb/wfec_tb_selftest.sv']
+# -O1 compiles in less time than Verilator's default -Os, and its simulations
+# run no slower; split functions keep any one compile short
 VERILATOR = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal',
              '-Wno-WIDTHEXPAND', '-Wno-WIDTHTRUNC', '--timescale', '1ns/1ps',
-             '+incdir+dv/tb', '--build-jobs', str(min(8, os.cpu_count() or 2))]
-
-# for builds that run a few short tests, such as a mutant's: a third of the
-# compile time, and each test's simulation about ten times slower
-QUICK_BUILD = ['--output-split-cfuncs', '2000',
-               '-MAKEFLAGS', 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0']
+             '+incdir+dv/tb', '--build-jobs', str(min(8, os.cpu_count() or 2)),
+             '--output-split-cfuncs', '2000',
+             '-MAKEFLAGS', 'OPT_FAST=-O1 OPT_GLOBAL=-O1']
 SCENARIO_SOURCE = None
 
 BUILTIN = ['builtin_regs', 'builtin_ring', 'builtin_irq', 'builtin_fatal',
@@ -244,8 +243,6 @@ def main():
                         help='seconds per test')
     parser.add_argument('--build-jobs', type=int,
                         help='C++ compile jobs (default the cores, at most 8)')
-    parser.add_argument('--quick-build', action='store_true',
-                        help='compile without optimization, for a few short tests')
     parser.add_argument('--scenarios', type=Path,
                         help='take generated scenarios from this build folder')
     parser.add_argument('--list', action='store_true', help='list the tests')
@@ -257,8 +254,6 @@ def main():
     BUILD = args.build.resolve()
     if args.build_jobs:
         VERILATOR[VERILATOR.index('--build-jobs') + 1] = str(args.build_jobs)
-    if args.quick_build:
-        VERILATOR.extend(QUICK_BUILD)
     if args.scenarios:
         SCENARIO_SOURCE = args.scenarios.resolve()
 

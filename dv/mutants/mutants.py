@@ -354,9 +354,9 @@ class Runner:
         """Statuses of the named suite tests in tree, or a reason they did not run."""
         results = self.build / f'{tag}.json'
         results.unlink(missing_ok=True)
-        # unoptimized builds, and the scenarios the baseline generated
+        # mutants take the scenarios that the baseline generated
         command = [sys.executable, 'dv/run_tests.py', '-j', '1', '--build-jobs',
-                   str(self.build_jobs), '--quick-build', '--build', str(self.build / tag / 'tb'),
+                   str(self.build_jobs), '--build', str(self.build / tag / 'tb'),
                    '--results', str(results)] + names
         if tag != BASELINE:
             command[2:2] = ['--scenarios', str(self.build / BASELINE / 'tb')]

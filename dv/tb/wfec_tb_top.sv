@@ -227,7 +227,7 @@ module wfec_tb_top;
   // test selection and verdict
   string test_name = "";
   bit test_done = 1'b0;
-  longint unsigned max_cycles = 20_000_000;
+  longint unsigned max_cycles = 2_000_000;
 
   initial begin
     string scenario_file;
