@@ -191,8 +191,11 @@ Only killed, proved and waived mutants pass, so a build error or a wall-clock
 time-out is never a kill. A unit script that fails without leaving its
 simulator binary counts as a build error.
 
-A top-level mutant is built like the suite, in its own folder, with two
-compile jobs, and it runs only its named tests. It takes the scenarios that the
+To fit CI's time, a top-level mutant runs only the tests named in its row,
+not the whole suite. A row whose named tests stop killing it therefore shows
+as a survivor even when another test would kill it, and the row's tests must
+then be named again. A top-level mutant is built like the suite, in its own
+folder, with two compile jobs. It takes the scenarios that the
 baseline generated. Reusing object files, for example through ccache, does not
 help, because a mutant changes the model's root header (compared for m08), and
 every generated file includes that header. A hierarchical build with each unit

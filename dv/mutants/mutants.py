@@ -381,7 +381,14 @@ class Runner:
             return 'no build'
         return 'killed' if code != 0 else 'survived'
 
+    # the logs stay, the copy and the compiled model go
     def mutant(self, row):
+        result = self.try_mutant(row)
+        shutil.rmtree(self.build / row['id'] / 'tree', ignore_errors=True)
+        shutil.rmtree(self.build / row['id'] / 'tb' / 'wfec_tb', ignore_errors=True)
+        return result
+
+    def try_mutant(self, row):
         tree = self.build / row['id'] / 'tree'
         copy_tree(tree, TREE_PARTS)
         if not apply_row(tree, row):
