@@ -349,18 +349,23 @@ class Runner:
         self.build = Path(args.build).resolve()
         self.timeout = args.timeout
         self.build_jobs = args.build_jobs
+        self.jobs = args.jobs
 
     def suite(self, tree, names, tag):
         """Statuses of the named suite tests in tree, or a reason they did not run."""
         results = self.build / f'{tag}.json'
         results.unlink(missing_ok=True)
-        # mutants take the scenarios that the baseline generated
-        command = [sys.executable, 'dv/run_tests.py', '-j', '1', '--build-jobs',
-                   str(self.build_jobs), '--build', str(self.build / tag / 'tb'),
-                   '--results', str(results)] + names
-        if tag != BASELINE:
-            command[2:2] = ['--scenarios', str(self.build / BASELINE / 'tb')]
-        code = timed(command, tree, self.timeout, self.build / f'{tag}.log')
+        command = [sys.executable, 'dv/run_tests.py', '--build-jobs', str(self.build_jobs),
+                   '--build', str(self.build / tag / 'tb'), '--results', str(results)]
+        # the baseline may hold the whole suite, so it runs side by side and gets longer;
+        # mutants take the scenarios that it generated
+        if tag == BASELINE:
+            command += ['-j', str(self.jobs)]
+            timeout = 3 * self.timeout
+        else:
+            command += ['-j', '1', '--scenarios', str(self.build / BASELINE / 'tb')]
+            timeout = self.timeout
+        code = timed(command + names, tree, timeout, self.build / f'{tag}.log')
         if code is None:
             return None, 'timeout'
         if not results.exists():
