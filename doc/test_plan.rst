@@ -204,3 +204,23 @@ flat build before reaching the top level, so it was not kept. A build at
 ``-O0`` takes a third less compile time, but a mutant that hangs the engine
 then needs minutes to reach a test's wait limit (147 s of CPU time for the
 400,000 cycles of m11), so the mutants use the same ``-O1`` build.
+
+The last run of every unit's rows ended as follows. m31 and m34 wait for
+top-level tests that exercise the Viterbi write-back, and m28 waits for its
+equivalence proof (``formal/llr_buf/run.sh``), so ``make mutants`` fails until
+those are in the tree.
+
+============  ======  ======  ========  ============================================
+unit          rows    killed  waived    not killed
+============  ======  ======  ========  ============================================
+wfec_ctrl     5       5
+wfec_dma      4       4
+wfec_ratedm   4       4
+wfec_llr_buf  2       1                 m28 (survived, proof command missing)
+wfec_arp      4       4
+wfec_siso     5       4       m04
+wfec_iter     5       4       m10
+wfec_vit      4       2                 m31, m34 (survived the unit testbench)
+wfec_enc      3       3
+============  ======  ======  ========  ============================================
+
