@@ -205,10 +205,10 @@ flat build before reaching the top level, so it was not kept. A build at
 then needs minutes to reach a test's wait limit (147 s of CPU time for the
 400,000 cycles of m11), so the mutants use the same ``-O1`` build.
 
-The last run of every unit's rows ended as follows. m31 and m34 wait for
-top-level tests that exercise the Viterbi write-back, and m28 waits for its
-equivalence proof (``formal/llr_buf/run.sh``), so ``make mutants`` fails until
-those are in the tree.
+Every row was last run with this runner, with the results below. m31 and m34
+wait for top-level tests that exercise the Viterbi write-back, and m28 waits
+for its equivalence proof (``formal/llr_buf/run.sh``), so ``make mutants``
+fails until those are in the tree.
 
 ============  ======  ======  ========  ============================================
 unit          rows    killed  waived    not killed
