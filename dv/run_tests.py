@@ -7,6 +7,7 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -17,18 +18,23 @@ KNOWN = ROOT / 'dv' / 'tests' / 'known_failures.txt'
 GENERATOR = ROOT / 'dv' / 'model' / 'gen_scenario.py'
 FILELIST = ROOT / 'rtl' / 'wfec.f'
 
+TB_DIR = ROOT / 'dv' / 'tb'
+# wfec_tb_cover.sv joins the build once it is there
 TB_FILES = ['dv/tb/wfec_tb_pkg.sv', 'dv/tb/wfec_tb_apb_if.sv',
-            'dv/tb/wfec_tb_axi_mem.sv', 'dv/tb/wfec_tb_runner.sv',
-            'dv/tb/wfec_tb_directed.sv', 'dv/tb/wfec_tb_err.sv',
-            'dv/tb/wfec_tb_top.sv']
+            'dv/tb/wfec_tb_apb_pkg.sv', 'dv/tb/wfec_tb_axi_mem.sv',
+            'dv/tb/wfec_tb_runner.sv', 'dv/tb/wfec_tb_directed.sv',
+            'dv/tb/wfec_tb_err.sv', 'dv/tb/wfec_tb_top.sv']
+OPTIONAL_TB_FILES = ['dv/tb/wfec_tb_cover.sv']
 SELFTEST_FILES = ['rtl/wfec_pkg.sv', 'dv/tb/wfec_tb_pkg.sv',
                   'dv/tb/wfec_tb_axi_mem.sv', 'dv/tb/wfec_tb_selftest.sv']
+# -O1 compiles in less time than Verilator's default -Os, and its simulations
+# run no slower; split functions keep any one compile short
 VERILATOR = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal',
              '-Wno-WIDTHEXPAND', '-Wno-WIDTHTRUNC', '--timescale', '1ns/1ps',
-             '--build-jobs', str(min(8, os.cpu_count() or 2)),
-             # the testbench's timed processes become one very large C++ function,
-             # which compiles in minutes instead of tens of minutes without optimization
-             '-MAKEFLAGS', 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0']
+             '+incdir+dv/tb', '--build-jobs', str(min(8, os.cpu_count() or 2)),
+             '--output-split-cfuncs', '2000',
+             '-MAKEFLAGS', 'OPT_FAST=-O1 OPT_GLOBAL=-O1']
+SCENARIO_SOURCE = None
 
 BUILTIN = ['builtin_regs', 'builtin_ring', 'builtin_irq', 'builtin_fatal',
            'builtin_reset', 'builtin_admit']
@@ -83,8 +89,10 @@ def build_one(name, top, sources, extra):
                                    '-o', name] + sources
 
     # skip verilating when no source and no option changed
-    digest = hashlib.sha256(' '.join(command).encode())
-    for path in sorted((ROOT / 'rtl').glob('*')) + [ROOT / s for s in sources]:
+    jobs = command.index('--build-jobs')
+    digest = hashlib.sha256(' '.join(command[:jobs] + command[jobs + 2:]).encode())
+    for path in sorted((ROOT / 'rtl').glob('*')) + sorted(TB_DIR.glob('*.svh')) + \
+            [ROOT / s for s in sources]:
         if path.is_file():
             digest.update(path.name.encode())
             digest.update(path.read_bytes())
@@ -102,18 +110,22 @@ def build_one(name, top, sources, extra):
     return binary, None
 
 
-def build():
+def build(selftest_needed=True):
     missing = [f for f in rtl_files() + TB_FILES + SELFTEST_FILES
                if not (ROOT / f).exists()]
     if missing:
         print('build: missing ' + ', '.join(missing))
         return None, None
     # modules that the file list does not name yet are found by file name
-    tb, log = build_one('wfec_tb', 'wfec_tb_top', rtl_files() + TB_FILES,
+    tb_files = TB_FILES[:-1] + [f for f in OPTIONAL_TB_FILES if (ROOT / f).exists()] + \
+        TB_FILES[-1:]
+    tb, log = build_one('wfec_tb', 'wfec_tb_top', rtl_files() + tb_files,
                         ['-y', 'rtl'])
     if tb is None:
         print(f'build: wfec_tb failed, see {log}')
         return None, None
+    if not selftest_needed:
+        return tb, None
     selftest, log = build_one('wfec_tb_selftest', 'wfec_tb_selftest',
                               SELFTEST_FILES, [])
     if selftest is None:
@@ -153,14 +165,31 @@ def simulate(binary, args, log, timeout):
     return 'FAIL', detail, seconds
 
 
-def scenario(case, out_name=None):
+SCENARIOS = {}
+SCENARIO_LOCK = threading.Lock()
+
+
+# every case is generated once per run; tests that share it read the same file
+def scenario(case):
+    with SCENARIO_LOCK:
+        if case not in SCENARIOS:
+            SCENARIOS[case] = (threading.Lock(), [])
+        lock, result = SCENARIOS[case]
+    with lock:
+        if not result:
+            result.append(generate(case))
+    return result[0]
+
+
+def generate(case):
+    if SCENARIO_SOURCE and (SCENARIO_SOURCE / f'{case}.scn').exists():
+        return SCENARIO_SOURCE / f'{case}.scn', None, None
     path = CASES / f'{case}.json'
     if not path.exists():
         return None, 'MISSING', f'no case file {path.relative_to(ROOT)}'
     if not GENERATOR.exists():
         return None, 'MISSING', f'no generator {GENERATOR.relative_to(ROOT)}'
-    # tests that share a case run in parallel, so each writes its own copy
-    out = BUILD / f'{out_name or case}.scn'
+    out = BUILD / f'{case}.scn'
     done = subprocess.run([sys.executable, str(GENERATOR), str(path), '-o',
                            str(out)],
                           cwd=ROOT, capture_output=True, text=True)
@@ -180,7 +209,7 @@ def run_test(name, binaries, seed, timeout):
         return simulate(tb, common + [f'+test={name}'], log, timeout)
     if name in ERROR_TESTS:
         started = time.monotonic()
-        scn, status, detail = scenario(ERROR_CATALOG, name)
+        scn, status, detail = scenario(ERROR_CATALOG)
         if scn is None:
             return status, detail, time.monotonic() - started
         status, detail, _ = simulate(
@@ -202,7 +231,7 @@ def all_tests():
 
 
 def main():
-    global BUILD
+    global BUILD, SCENARIO_SOURCE
     parser = argparse.ArgumentParser(
         description='Build the Verilator testbench and run the test suite.')
     parser.add_argument('tests', nargs='*', help='tests to run (default all)')
@@ -212,11 +241,21 @@ def main():
                         help='Verilator seed for random initial state')
     parser.add_argument('--timeout', type=int, default=DEFAULT_TIMEOUT,
                         help='seconds per test')
+    parser.add_argument('--build-jobs', type=int,
+                        help='C++ compile jobs (default the cores, at most 8)')
+    parser.add_argument('--scenarios', type=Path,
+                        help='take generated scenarios from this build folder')
     parser.add_argument('--list', action='store_true', help='list the tests')
+    parser.add_argument('--results', type=Path,
+                        help='write every test status to this JSON file')
     parser.add_argument('--build', type=Path, default=BUILD,
                         help='build and log folder (default build/tb)')
     args = parser.parse_args()
     BUILD = args.build.resolve()
+    if args.build_jobs:
+        VERILATOR[VERILATOR.index('--build-jobs') + 1] = str(args.build_jobs)
+    if args.scenarios:
+        SCENARIO_SOURCE = args.scenarios.resolve()
 
     known_tests = all_tests()
     if args.list:
@@ -226,7 +265,7 @@ def main():
     unknown = [t for t in tests if t not in known_tests]
 
     BUILD.mkdir(parents=True, exist_ok=True)
-    binaries = build()
+    binaries = build('tb_selftest' in tests)
     known = read_known()
     results = {}
     if binaries[0] is None:
@@ -245,6 +284,11 @@ def main():
         results[name] = ('MISSING', 'no such test', 0.0)
         report(name, results[name], known)
 
+    if args.results:
+        args.results.write_text(json.dumps({
+            'built': binaries[0] is not None,
+            'tests': {name: status for name, (status, _, _) in results.items()}},
+            indent=1) + '\n')
     passed = sum(1 for status, _, _ in results.values() if status == 'PASS')
     failed = len(results) - passed
     unlisted = [n for n, (status, _, _) in results.items()
