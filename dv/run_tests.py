@@ -20,7 +20,7 @@ FILELIST = ROOT / 'rtl' / 'wfec.f'
 TB_FILES = ['dv/tb/wfec_tb_pkg.sv', 'dv/tb/wfec_tb_apb_if.sv',
             'dv/tb/wfec_tb_axi_mem.sv', 'dv/tb/wfec_tb_runner.sv',
             'dv/tb/wfec_tb_directed.sv', 'dv/tb/wfec_tb_err.sv',
-            'dv/tb/wfec_tb_top.sv']
+            'dv/tb/wfec_tb_top.sv', 'dv/tb/wfec_tb_cover.sv']
 SELFTEST_FILES = ['rtl/wfec_pkg.sv', 'dv/tb/wfec_tb_pkg.sv',
                   'dv/tb/wfec_tb_axi_mem.sv', 'dv/tb/wfec_tb_selftest.sv']
 VERILATOR = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal',

@@ -11,8 +11,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from wfec_model import descriptor as dsc
 from wfec_model.channel import LLR_SCALE
-from wfec_model.job import (CLIENT_CPL, CLIENT_DESC, CLIENT_LOAD,
-                            CLIENT_OUT, JobResult, Memory, bus_error,
+from wfec_model.job import (CLIENT_CPL, CLIENT_DESC, CLIENT_HARQ_RD,
+                            CLIENT_LOAD, CLIENT_OUT, JobResult, Memory, bus_error,
                             completion_words, ring_slot, run_job)
 from wfec_model.params import conv_ncb, pick_arp, turbo_sizes
 from wfec_model.ratematch import llr_to_bytes, pack_bits, unpack_bits
@@ -270,8 +270,41 @@ def descriptor_bytes(words):
     return b''.join(w.to_bytes(4, 'little') for w in words)
 
 
+def draw_jobs(spec, seed, index=0):
+    # K, E, rv_start and the decoder settings come from the case's seed
+    rng = np.random.default_rng([seed, 0x5EED, index])
+    op = spec.get('op', 'TC_DEC')
+    turbo = op in ('TC_DEC', 'TC_ENC')
+    low, high = spec.get('k', [40, 6144 if turbo else 512])
+    jobs = []
+    for _ in range(number(spec['count'])):
+        k = int(rng.integers(number(low), number(high) + 1))
+        job = {'op': op, 'k': k}
+        if turbo:
+            ncb = turbo_sizes(k)[3]
+        else:
+            job['cc_rate'] = int(rng.integers(0, 2))
+            ncb = conv_ncb(k, job['cc_rate'])
+        job['e'] = int(rng.integers(max(1, ncb // 2), 3 * ncb + 1))
+        job['rv_start'] = int(rng.integers(0, ncb))
+        if op == 'TC_DEC':
+            job['max_iter'] = int(rng.integers(1, 7))
+            job['crc_len'] = int(rng.integers(0, 3))
+            job['stop_on_crc'] = int(job['crc_len'] > 0 and rng.integers(0, 2))
+        elif op == 'CC_DEC':
+            job['max_iter'] = int(rng.integers(1, 5))
+        if op in ('TC_DEC', 'CC_DEC'):
+            job['ebn0_db'] = round(float(rng.uniform(0.0, 3.0)), 1)
+        jobs.append(job)
+    return jobs
+
+
 def generate(case, name='case'):
     seed = number(case.get('seed', 1))
+    if 'draw' in case:
+        case = {**case, 'jobs': list(case.get('jobs', [])) + [
+            job for index, spec in enumerate(case['draw'])
+            for job in draw_jobs(spec, seed, index)]}
     ring_log2 = number(case.get('ring_log2', 8))
     ring = 1 << ring_log2
     desc_base = number(case.get('desc_base', '0x10000000'))
@@ -309,6 +342,16 @@ def generate(case, name='case'):
         elif client == 'output':
             lo, size = job.output
             errors.append(('write', lo, lo + size, resp))
+        elif client == 'harq_read':
+            if not job.harq or job.fields['harq_first']:
+                raise ValueError(f'job {job.index}: a HARQ read error needs '
+                                 'harq_en without harq_first')
+            if any(later.harq and later.harq[0] == job.harq[0]
+                   for later in job.later):
+                raise ValueError(f'job {job.index}: a later job reads the same '
+                                 'HARQ buffer, so the error range would hit it')
+            lo, size = job.harq
+            errors.append(('read', lo, lo + round8(size), resp))
         elif client == 'desc':
             if any(j.index % ring == slot for j in jobs if j is not job):
                 raise ValueError(f'job {job.index}: descriptor slot {slot} '
@@ -338,6 +381,8 @@ def generate(case, name='case'):
             job.result = JobResult(err_code=3, err_detail=check)
         elif client == 'load':
             job.result = bus_error(CLIENT_LOAD, job.error[1])
+        elif client == 'harq_read':
+            job.result = bus_error(CLIENT_HARQ_RD, job.error[1])
         else:
             if job.llr_from is not None:
                 convert_llrs(job, memory)

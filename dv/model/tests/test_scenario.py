@@ -110,3 +110,15 @@ def test_generation_is_deterministic():
     assert generate(CASE) == generate(CASE)
     other = dict(CASE, seed=6)
     assert generate(other) != generate(CASE)
+
+
+def test_drawn_jobs_follow_the_seed():
+    case = {'seed': 3, 'draw': [{'op': 'TC_DEC', 'count': 3, 'k': [40, 400]},
+                                {'op': 'CC_DEC', 'count': 2}]}
+    first = records(generate(case))
+    again = records(generate(case))
+    other = records(generate({**case, 'seed': 4}))
+    cpl = [r for r in first if r[0] == 'cpl']
+    assert first == again and len(cpl) == 5
+    assert [r for r in other if r[0] == 'mem'] != [r for r in first if r[0] == 'mem']
+    assert [int(r[2], 16) >> 8 & 7 for r in cpl] == [0, 0, 0, 1, 1]
