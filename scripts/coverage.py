@@ -267,6 +267,8 @@ def main():
     parser.add_argument('--timeout', type=int, default=suite.DEFAULT_TIMEOUT,
                         help='seconds per test')
     parser.add_argument('--build', type=Path, default=ROOT / 'build' / 'cov')
+    parser.add_argument('--report', action='store_true',
+                        help='report on the data files of the last run only')
     args = parser.parse_args()
     build = args.build.resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -276,9 +278,10 @@ def main():
     problems = []
 
     # build
-    binaries = suite.build()
-    if binaries[0] is None:
-        return 1
+    if not args.report:
+        binaries = suite.build()
+        if binaries[0] is None:
+            return 1
     built = time.monotonic()
     print(f'build: {built - started:.0f} s', flush=True)
 
@@ -291,10 +294,18 @@ def main():
     units = sorted(UNITS.glob('*/run.sh'))
     runs = tests + [f'{name}_seed{SECOND_SEED}' for name in second] + \
         [f'unit_{script.parent.name}' for script in units]
-    for name in runs:
-        (build / f'{name}.dat').unlink(missing_ok=True)
     results = {}
+    verdicts = build / 'results.json'
+    if args.report:
+        saved = json.loads(verdicts.read_text()) if verdicts.exists() else {}
+        for name in runs:
+            results[name] = tuple(saved.get(name, ('MISSING', 'no result saved', 0.0)))
+    else:
+        for name in runs:
+            (build / f'{name}.dat').unlink(missing_ok=True)
     with suite.concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        if args.report:
+            tests, second, units = [], [], []
         futures = {pool.submit(suite.run_test, name, binaries, args.seed,
                                args.timeout): name for name in tests}
         futures.update({pool.submit(run_second_seed, name, binaries, args.timeout):
@@ -306,6 +317,8 @@ def main():
             results[name] = future.result()
             suite.report(name, results[name], known)
     print(f'runs: {time.monotonic() - built:.0f} s', flush=True)
+    if not args.report:
+        verdicts.write_text(json.dumps(results, indent=1))
 
     # data of passing runs only
     data = []

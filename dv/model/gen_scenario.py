@@ -236,6 +236,9 @@ def build_job(job, rng, memory, inputs, outputs, jobs):
     memory.write(source, data)
     job.source = (source, data)
 
+    # output_at places the buffer at that offset in a 128-byte line
+    if spec.get('output_at') is not None:
+        outputs.next += (number(spec['output_at']) - outputs.next) % 128
     output = outputs.take(round8(out_bytes) + 8)
     memory.write(output, pattern_bytes(round8(out_bytes) + 8))
     job.output = (output, round8(out_bytes) + 8)
@@ -340,7 +343,9 @@ def generate(case, name='case'):
             lo, data = job.source
             errors.append(('read', lo, lo + round8(len(data)), resp))
         elif client == 'output':
+            # bytes limits the error to the bursts that start the buffer
             lo, size = job.output
+            size = round8(number(job.error.get('bytes', size)))
             errors.append(('write', lo, lo + size, resp))
         elif client == 'harq_read':
             if not job.harq or job.fields['harq_first']:
