@@ -1,28 +1,54 @@
-Code coverage
-=============
+Coverage
+========
 
-Code coverage of the RTL is measured with Verilator under the top-level
-testbench. ``make coverage`` builds the testbench with ``--coverage-line``,
-runs every test that ``python3 dv/run_tests.py --list`` names, merges the data
-of the runs with ``verilator_coverage`` and reports the figures for the files
-in ``rtl/``. The target is 90 % line coverage over ``rtl/`` after the
-exclusions below.
+Coverage of the RTL is measured with Verilator in three forms: line and branch
+coverage of ``rtl/``, and functional coverage from covergroup bins and labelled
+``cover property`` statements in ``rtl/`` and ``dv/``. Line and branch
+coverage must each reach 90 % over ``rtl/`` after the exclusions below. Every
+functional point must be hit or be listed under `Unhit cover points`_ with its
+reason.
 
 Running
 -------
 
-``scripts/coverage.py`` imports ``dv/run_tests.py``, so the file lists,
-plusargs, seed, random initial state and scenario generation are those of
-``make test``. Only the build folder (``build/cov``), the Verilator options and
-the name of each run's data file differ. Testbench files are compiled with
-``coverage_off`` and carry no points.
+``make coverage`` runs ``scripts/coverage.py``, which imports
+``dv/run_tests.py``, so the file lists, plusargs, random initial state and
+scenario generation are those of ``make test``. It builds the top-level
+testbench with ``--coverage-line --coverage-user`` into ``build/cov`` and runs:
+
+* every test that ``python3 dv/run_tests.py --list`` names, with seed 1
+* ``tc_random_k`` and ``tc_random_draw`` again, with the case seed plus one and
+  Verilator seed 2 (``<case>_seed2``)
+* every ``dv/unit/*/run.sh``, with ``WFEC_COVERAGE`` set to the data file that
+  the script's instrumented run must write
+
+The data of passing runs are merged with ``verilator_coverage``. With
+``--report`` the script skips the build and the runs and reports on the data
+and verdicts of the last run in the same build folder.
+
+A unit script supports coverage when, with ``WFEC_COVERAGE`` set, it builds
+with ``--coverage-line --coverage-user`` in a folder of its own and passes
+``+verilator+coverage+file+$WFEC_COVERAGE`` to the simulation. A script that
+leaves no data file is reported as ``NODATA`` and fails the run.
+
+==========================  ==================================================
+unit script                 coverage option
+==========================  ==================================================
+``dv/unit/arp/run.sh``      supported
+``dv/unit/siso/run.sh``     not yet supported
+``dv/unit/vit/run.sh``      not yet supported
+==========================  ==================================================
 
 The run fails (exit 1) when any of these holds:
 
-* line coverage over ``rtl/`` is below 90 %
-* a test does not pass, including a test listed in
-  ``dv/tests/known_failures.txt``, because its data is left out
-* a passing test leaves no data file
+* line or branch coverage over ``rtl/`` is below 90 %
+* a test, second-seed run or unit script does not pass or leaves no data,
+  including a test listed in ``dv/tests/known_failures.txt``
+* a random case named in the script is missing from the suite
+* a line of the merged data or of the lcov file does not parse
+* a report section is missing, or the data hold no line, branch or functional
+  point
+* an unhit functional point is not listed under `Unhit cover points`_
 * an exclusion matches no coverage point
 
 The run writes these files to ``build/cov``:
@@ -30,22 +56,25 @@ The run writes these files to ``build/cov``:
 =====================  ======================================================
 file                   contents
 =====================  ======================================================
-``<test>.dat``         data of one run
+``<run>.dat``          data of one run
+``<run>.log``          log of one run
+``results.json``       verdict of every run, read by ``--report``
 ``merged.dat``         data of every passing run
-``rtl.dat``            points in ``rtl/`` after the exclusions
+``rtl.dat``            line and branch points in ``rtl/`` after the
+                       exclusions
 ``rtl.info``           ``rtl.dat`` in lcov format
 ``annotated/``         RTL sources with counts, ``%000000`` on a line that
                        never ran
 =====================  ======================================================
 
-The script also prints, per file, the lines that never ran and the branch arms
-that were never taken. These lists are where new tests should aim.
+The printout has five sections: the figures per file, the exclusions with the
+number of their points that ran, the lines that never ran, the branch arms
+never taken and the functional points, each marked ``hit`` or ``UNHIT`` with
+its count.
 
 The testbench's main coroutine is a single C++ function of several megabytes,
 and gcc takes over half an hour on it at ``-Os``. The coverage build therefore
-compiles with ``OPT_FAST=-O1``, which takes about three minutes for that file.
-With two jobs the whole run takes about 6 minutes (build 4.6 minutes, 61 tests
-1.5 minutes).
+compiles with ``OPT_FAST=-O1``.
 
 Metrics
 -------
@@ -58,21 +87,39 @@ continuous assignments. Other continuous assignments carry no points.
 Line coverage is the figure that ``verilator_coverage --write-info`` gives. A
 source line counts as covered when a point whose span contains it ran at least
 once. Branch coverage counts every arm as one point. The points of all
-instances of a module are merged, so a point counts as covered when any
-instance ran it. Only line coverage is held to the target. Branch coverage is
-reported to show the arms that line coverage hides.
+instances of a module, in the top-level testbench and in the unit testbenches,
+are merged, so a point counts as covered when any instance ran it. Testbench
+files are compiled with ``coverage_off`` and carry no line or branch points.
+
+With ``--coverage-user`` every ``cover property`` is one point, named by its
+file and label, and every covergroup bin, cross bins included, is one point,
+named ``<covergroup>.<coverpoint or cross>.<bin>``. Points of several instances
+are added up. Points inside ```ifndef SYNTHESIS`` blocks count, because the
+exclusions apply to line and branch points only. Verilator ignores
+``binsof`` and its ``get_coverage`` returns 0, so the covergroups use plain
+coverpoints and crosses and are read from the data file only.
+
+The functional points of the testbench are described in the test plan under
+Cover points.
 
 Results
 -------
 
-All 61 tests passed and left data. Exclusions are applied.
+The figures below are from one run of ``make coverage`` on this branch, in a
+copy of the tree with two changes that are not in the tree yet: the coverage
+option above in the unit scripts of ``siso`` and ``vit``, and the exclusions of
+the ``default`` arms of ``wfec_iter.sv``, ``wfec_ratedm.sv``,
+``wfec_ratedm_out.sv`` and ``wfec_vit.sv`` matched to their renamed idle states
+(``IT_IDLE``, ``RDM_IDLE``, ``OUT_IDLE``, ``VIT_IDLE``). Without the second
+change those four exclusions match no point and the run fails. Every run passed
+and left data.
 
 ==========================  =====  ======  ========  ========
 file                        lines  line %  branches  branch %
 ==========================  =====  ======  ========  ========
-``wfec_arp.sv``               180   100.0        38      94.7
-``wfec_ctrl.sv``              204   100.0        62      95.2
-``wfec_ctrl_admit.sv``        198    97.5        36      91.7
+``wfec_arp.sv``               180   100.0        38     100.0
+``wfec_ctrl.sv``              200   100.0        60      96.7
+``wfec_ctrl_admit.sv``        195    97.4        38      92.1
 ``wfec_ctrl_fetch.sv``        101   100.0        26     100.0
 ``wfec_ctrl_seq.sv``          209   100.0        58      98.3
 ``wfec_dma.sv``                81   100.0        34     100.0
@@ -80,60 +127,82 @@ file                        lines  line %  branches  branch %
 ``wfec_dma_split.sv``          18   100.0        10     100.0
 ``wfec_dma_wrc.sv``            63   100.0        20     100.0
 ``wfec_enc.sv``               307    98.7       104      94.2
-``wfec_enc_circ.sv``           51    84.3         0         -
+``wfec_enc_circ.sv``           51   100.0         0         -
 ``wfec_fifo.sv``               25   100.0        16     100.0
-``wfec_iter.sv``              207   100.0        72      98.6
+``wfec_iter.sv``              207   100.0        72     100.0
 ``wfec_iter_crc.sv``          111   100.0        40      97.5
-``wfec_iter_pack.sv``         138    96.4        52      92.3
-``wfec_llr_buf.sv``            32   100.0         2     100.0
+``wfec_iter_pack.sv``         138   100.0        52      94.2
+``wfec_llr_buf.sv``            30   100.0         2     100.0
 ``wfec_ram_2p.sv``             16   100.0         6      83.3
 ``wfec_ram_sp.sv``             16   100.0         6     100.0
-``wfec_ratedm.sv``            394    98.5       128      97.7
-``wfec_ratedm_out.sv``        346    94.8       140      92.1
+``wfec_ratedm.sv``            394    99.2       128      99.2
+``wfec_ratedm_out.sv``        346    98.8       140      96.4
 ``wfec_ratedm_raw.sv``         71   100.0        26     100.0
 ``wfec_ratedm_wcb.sv``         85   100.0        22     100.0
 ``wfec_siso.sv``              145   100.0        56     100.0
 ``wfec_siso_acs.sv``           28   100.0         4     100.0
 ``wfec_siso_extr.sv``          66   100.0         8     100.0
-``wfec_vit.sv``               170    95.3        70      95.7
+``wfec_vit.sv``               170   100.0        70     100.0
 ``wfec_vit_acs.sv``            67   100.0        20     100.0
 ``wfec_vit_best.sv``           43   100.0        12     100.0
-``wfec_vit_wb.sv``             69    92.8        34      82.4
-total                        3498    98.3      1126      96.0
+``wfec_vit_wb.sv``             69   100.0        34      94.1
+total                        3489    99.5      1126      97.8
 ==========================  =====  ======  ========  ========
 
 ``wfec_pkg.sv`` and ``wfec_top.sv`` hold no procedural code and have no points.
-The figures change with the RTL and the tests, so the printout of the latest run
-is the reference.
+The figures change with the RTL and the tests, so the printout of the latest
+run is the reference.
+
+Of the 95 functional points, 91 covergroup bins and four ``cover property``
+statements of ``dv/tb/wfec_tb_cover.sv``, 93 were hit. The RTL held no
+``cover property`` yet. The two unhit bins are listed under
+`Unhit cover points`_.
+
+With two jobs on a shared machine the build took 10 minutes and the 80 runs
+(75 suite tests, two second-seed runs, three unit scripts) 3.5 to 6.5 minutes,
+so ``make coverage`` takes about 17 minutes from a clean build folder.
 
 The lines that never ran are these:
 
 ==========================  ==================================================
 file                        code that never ran
 ==========================  ==================================================
-``wfec_ctrl_admit.sv``      abort of a job while it is in admission
-``wfec_enc.sv``             stop of an encode job (flush or LLR parity error)
-``wfec_enc_circ.sv``        circulation states for Kn mod 7 = 4
-``wfec_iter_pack.sv``       parity error on the hard decisions (group 6)
-``wfec_ratedm.sv``          bus error on the HARQ read, LLR parity error at a
-                            stop
-``wfec_ratedm_out.sv``      start bit in lane 2, parity error on an output
-                            chunk, bus error on the output write, stop and
-                            ``ST_STOP``
-``wfec_vit.sv``             stop of a convolutional decode in execute
-``wfec_vit_wb.sv``          flush during the write-back stream, bus error on
-                            the output write
+``wfec_ctrl_admit.sv``      abort of a job while it is in admission (314-318)
+``wfec_enc.sv``             stop of an encode job (368-369, 524-525)
+``wfec_ratedm.sv``          699-701, an LLR parity error at a stop
+``wfec_ratedm_out.sv``      394-395 and 613-614, among the start bit in lane
+                            2, a parity error on an output chunk and a stop
 ==========================  ==================================================
+
+Unhit cover points
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - point
+     - reason
+   * - ``cg_job.cp_bus_client.harq_write``
+     - No test puts an error response on a HARQ write. The specification does
+       not settle ``harq_written`` for a job whose HARQ write bursts all fail,
+       because "what reached memory" gives 0 while "stopped during its
+       write-back" gives 1, so the model has no expected record.
+   * - ``cg_job.cp_harq.partly_written``
+     - A job with ``harq_en`` must be stopped during its HARQ write-back.
+       Scenario cases cannot time an abort, and no directed test stops a job
+       with ``harq_en`` in write-back.
 
 Exclusions
 ----------
 
 Exclusions are listed in ``rtl/lint/coverage_waivers.txt``, one a line, as a
-file pattern, a regular expression and the reason. A point is matched at the
-first line of its span, because both arms of an ``if`` carry the line of the
-``if``. A match on an ```ifdef``, ```ifndef`` or ``function`` line excludes
-the whole block. The run prints how many excluded points ran. An exclusion of
-unreachable code whose points ran no longer holds and must be removed.
+file pattern, a regular expression and the reason. A line or branch point is
+matched at the first line of its span, because both arms of an ``if`` carry the
+line of the ``if``. A match on an ```ifdef``, ```ifndef`` or ``function`` line
+excludes the whole block. The run prints how many excluded points ran. An
+exclusion of unreachable code whose points ran no longer holds and must be
+removed.
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +234,5 @@ Not measured
 * Code that the simulated build leaves out: the SRAM macro path of the RAM
   wrappers (``WFEC_SRAM_MACROS``, checked by ``make ram-map``), the
   ```ifdef FORMAL`` block of ``wfec_enc.sv``.
-* The unit testbenches in ``dv/unit``. Their units are measured through the
-  top-level testbench only.
 * Coverage per instance, for example of one RAM or one lane.
-* Seeds other than the suite's default seed 1.
+* Seeds other than 1, except for the two random cases run with seed 2.

@@ -101,44 +101,22 @@ module wfec_tb_cover
       bins tc_enc = {OP_TC_ENC};
       bins cc_enc = {OP_CC_ENC};
     }
-    cp_turbo_k: coverpoint turbo_k {
-      bins k40 = {40};
-      bins k4096 = {4096};
-      bins k6144 = {6144};
-    }
+    cp_turbo_k: coverpoint turbo_k {bins k40 = {40}; bins k4096 = {4096}; bins k6144 = {6144};}
     cp_k_mult7: coverpoint k_mult7 {bins yes = {1};}
     cp_odd_filler: coverpoint odd_filler {bins yes = {1};}
-    cp_e_vs_ncb: coverpoint e_class {
-      bins below = {0};
-      bins at = {1};
-      bins above = {2};
-    }
+    cp_e_vs_ncb: coverpoint e_class {bins below = {0}; bins at = {1}; bins above = {2};}
     cp_rv_quarter: coverpoint rv_quarter {bins quarter[] = {[0 : 3]};}
-    cp_code: coverpoint code_class {
-      bins turbo = {0};
-      bins conv = {1};
-    }
+    cp_code: coverpoint code_class {bins turbo = {0}; bins conv = {1};}
     x_code_e: cross cp_code, cp_e_vs_ncb;
     x_code_rv: cross cp_code, cp_rv_quarter;
-    cp_crc_len: coverpoint crc_len {
-      bins crc16 = {CRC_16};
-      bins crc24 = {CRC_24};
-    }
-    cp_crc_ok: coverpoint crc_ok {
-      bins fail = {0};
-      bins pass = {1};
-    }
+    cp_crc_len: coverpoint crc_len {bins crc16 = {CRC_16}; bins crc24 = {CRC_24};}
+    cp_crc_ok: coverpoint crc_ok {bins fail = {0}; bins pass = {1};}
     x_crc: cross cp_crc_len, cp_crc_ok;
     cp_stop: coverpoint stop_class {
-      bins early_stop = {0};
-      bins limit_with_stop_on = {1};
-      bins limit_without_stop = {2};
+      bins early_stop = {0}; bins limit_with_stop_on = {1}; bins limit_without_stop = {2};
     }
     cp_cc_passes: coverpoint cc_passes {bins passes[] = {[1 : 4]};}
-    cp_cc_tb_ok: coverpoint cc_tb_ok {
-      bins no_bite = {0};
-      bins bite = {1};
-    }
+    cp_cc_tb_ok: coverpoint cc_tb_ok {bins no_bite = {0}; bins bite = {1};}
     x_cc_passes_tb_ok: cross cp_cc_passes, cp_cc_tb_ok;
     cp_err_code: coverpoint err_code {
       bins bus = {ERR_BUS};
@@ -154,22 +132,10 @@ module wfec_tb_cover
       bins output_write = {CLI_OUT};
       bins harq_write = {CLI_HARQ_WR};
     }
-    cp_bus_resp: coverpoint bus_resp {
-      bins slverr = {2};
-      bins decerr = {3};
-    }
-    cp_cc_out_resp: coverpoint cc_out_resp {
-      bins slverr = {2};
-      bins decerr = {3};
-    }
-    cp_ring: coverpoint ring_size_class {
-      bins ring2 = {1};
-      bins ring256 = {8};
-    }
-    cp_phase: coverpoint phase {
-      bins first_pass = {1};
-      bins wrapped = {0};
-    }
+    cp_bus_resp: coverpoint bus_resp {bins slverr = {2}; bins decerr = {3};}
+    cp_cc_out_resp: coverpoint cc_out_resp {bins slverr = {2}; bins decerr = {3};}
+    cp_ring: coverpoint ring_size_class {bins ring2 = {1}; bins ring256 = {8};}
+    cp_phase: coverpoint phase {bins first_pass = {1}; bins wrapped = {0};}
     x_ring_phase: cross cp_ring, cp_phase;
     cp_harq: coverpoint harq_class {
       bins first_attempt = {0};
@@ -180,18 +146,12 @@ module wfec_tb_cover
   endgroup
 
   covergroup cg_read;
-    cp_latency: coverpoint latency_class {
-      bins minimum = {0};
-      bins long = {1};
-    }
-    cp_stalled: coverpoint stalled {
-      bins free = {0};
-      bins backpressure = {1};
-    }
+    cp_latency: coverpoint latency_class {bins minimum = {0}; bins long = {1};}
+    cp_stalled: coverpoint stalled {bins free = {0}; bins backpressure = {1};}
     x_latency_stall: cross cp_latency, cp_stalled;
   endgroup
 
-  cg_job job_cov = new;
+  cg_job  job_cov = new;
   cg_read read_cov = new;
 
   function automatic int unsigned field(logic [31:0] words[8], int unsigned word, int unsigned lsb,
@@ -258,8 +218,7 @@ module wfec_tb_cover
       end
     end
 
-    if (desc_valid[slot] && code != ERR_ILLEGAL && field(desc_words[slot], 0, 0, 3) == opcode)
-    begin
+    if (desc_valid[slot] && code != ERR_ILLEGAL && field(desc_words[slot], 0, 0, 3) == opcode) begin
       int unsigned k;
       int unsigned e;
       int unsigned rv;
@@ -305,8 +264,7 @@ module wfec_tb_cover
       // write-back of the HARQ buffer
       if (opcode == OP_TC_DEC && field(words, 0, 3, 1) != 0) begin
         case (w0[20:19])
-          HARQ_FULL:
-          if (code == ERR_NONE) harq_class = field(words, 2, 29, 1) != 0 ? 0 : 1;
+          HARQ_FULL: if (code == ERR_NONE) harq_class = field(words, 2, 29, 1) != 0 ? 0 : 1;
           HARQ_PARTIAL: harq_class = 3;
           default: harq_class = (code != ERR_NONE) ? 2 : NONE;
         endcase
@@ -331,14 +289,14 @@ module wfec_tb_cover
       writes.delete();
       written.delete();
       beats.delete();
-      ring_log2 = RING_MAX_LOG2;
-      cpl_head = '0;
-      cpl_tail = '0;
-      desc_base = '0;
-      cpl_base = '0;
+      ring_log2  = RING_MAX_LOG2;
+      cpl_head   = '0;
+      cpl_tail   = '0;
+      desc_base  = '0;
+      cpl_base   = '0;
       writes_out = 0;
-      ar_waited = 1'b0;
-      lone_read = 1'b0;
+      ar_waited  = 1'b0;
+      lone_read  = 1'b0;
       foreach (desc_valid[i]) desc_valid[i] = 1'b0;
     end else begin
 
@@ -363,10 +321,10 @@ module wfec_tb_cover
       if (lone_read) lone_cycles++;
       if (i_arvalid && i_arready) begin
         burst_t burst;
-        burst.addr = i_araddr;
+        burst.addr  = i_araddr;
         burst.beats = int'(i_arlen) + 1;
-        burst.beat = 0;
-        burst.okay = 1'b1;
+        burst.beat  = 0;
+        burst.okay  = 1'b1;
         if (reads.size() == 0 && !lone_read) begin
           lone_read = 1'b1;
           lone_stalled = ar_waited;
@@ -403,10 +361,10 @@ module wfec_tb_cover
       // write bursts, data matched to addresses in order
       if (i_awvalid && i_awready) begin
         burst_t burst;
-        burst.addr = i_awaddr;
+        burst.addr  = i_awaddr;
         burst.beats = int'(i_awlen) + 1;
-        burst.beat = 0;
-        burst.okay = 1'b1;
+        burst.beat  = 0;
+        burst.okay  = 1'b1;
         writes.push_back(burst);
         writes_out++;
       end
@@ -427,8 +385,7 @@ module wfec_tb_cover
         burst_t burst;
         burst = written.pop_front();
         writes_out--;
-        if (i_bresp == 2'b00 && burst.beats == 2 && in_range(burst.addr, cpl_base, CPL_BYTES))
-        begin
+        if (i_bresp == 2'b00 && burst.beats == 2 && in_range(burst.addr, cpl_base, CPL_BYTES)) begin
           sample_completion(burst.words[0], burst.words[1]);
           cpl_tail = (cpl_tail + 1) & PTR_W'((1 << (ring_log2 + 1)) - 1);
         end
