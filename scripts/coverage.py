@@ -123,8 +123,8 @@ def filter_points(merged, rtl_dat, waivers, problems):
         # cover properties and covergroup bins from rtl/ and dv/, all instances merged
         if point.get('t') in ('user', 'covergroup'):
             if name.startswith(('rtl/', 'dv/')):
-                key = (name, point_name(point))
                 line_number = int(re.match(r'\d+', point.get('l', '0')).group())
+                key = (name, point_name(point), line_number)
                 entry = functional.setdefault(key, [line_number, 0])
                 entry[1] += count
             continue
@@ -409,7 +409,7 @@ def main():
         explained = set()
     hit = sum(1 for _, count in functional.values() if count)
     print(f'functional points: {hit} of {len(functional)} hit')
-    for (name, point), (line, count) in sorted(functional.items()):
+    for (name, point, _), (line, count) in sorted(functional.items()):
         state = 'hit  ' if count else 'UNHIT'
         print(f'  {state} {count:>9}  {point}  ({name}:{line})')
         if not count and point not in explained:
@@ -417,7 +417,7 @@ def main():
     if not functional:
         problems.append('no cover property or covergroup bin in the data')
     for point in sorted(explained):
-        if any(name == point and count for (_, name), (_, count) in functional.items()):
+        if any(name == point and count for (_, name, _), (_, count) in functional.items()):
             print(f'  note: {point} is listed as unhit in {DOC.name} but was hit')
 
     missing = [section for section in SECTIONS if section not in printed]
