@@ -218,6 +218,83 @@ BUILD_DIR`` exits with status 0 only when all four of its steps pass.
 Without the rule the two selects differ in the cycle after the execute half
 changes, and the miter fails, so plain equivalence does not hold.
 
+Cover points
+------------
+
+Functional coverage is collected by ``dv/tb/wfec_tb_cover.sv``, which is bound
+into the top-level testbench and sees only the ports. It decodes each
+descriptor from its 4-beat read of the descriptor ring and each completion
+record from its 2-beat write to the completion ring, counted when the write
+response is OKAY, and keeps ``CPL_HEAD`` and the ring set-up from the APB
+writes. A completion is matched with the descriptor last fetched for its ring
+index. Points about the block (size, E, rv_start, CRC, stopping, passes) are
+sampled only for jobs that end without an error. Internal points are
+``cover property`` statements in the assertion section of the RTL modules.
+``make coverage`` lists every point as hit or unhit (``doc/coverage.rst``).
+
+===========================  ===============================================  ==========================
+point                        bins                                             hit by
+===========================  ===============================================  ==========================
+``cp_opcode``                TC_DEC, CC_DEC, TC_ENC, CC_ENC                   ``tc_random_draw``,
+                                                                              ``enc_*``, ``cc_*``
+``cp_turbo_k``               K = 40, 4096 and 6144                            ``tc_k40``, ``tc_k4096``,
+                                                                              ``tc_k6144``
+``cp_k_mult7``               requested K a multiple of 7                      ``tc_k1652_mult7``
+``cp_odd_filler``            odd number of filler bits                        ``tc_random_k``
+``x_code_e``                 E below, at and above Ncb, turbo and             ``tc_e_vs_ncb``, ``enc_*``,
+                             convolutional                                    ``cc_*``
+``x_code_rv``                rv_start in each quarter of Ncb, turbo and       ``tc_rv_start``,
+                             convolutional                                    ``cc_rv_quarters``
+``x_crc``                    CRC 16 and 24, each passing and failing          ``tc_crc``, ``tc_zero_llr``
+``cp_stop``                  early stop, limit with and without               ``tc_early_stop``,
+                             ``stop_on_crc``                                  ``tc_zero_llr``
+``x_cc_passes_tb_ok``        Viterbi passes 1 to 4, with and without a        ``cc_k40``, ``cc_no_bite``,
+                             biting survivor                                  ``cc_no_bite_early``
+``cp_err_code``              codes 1 to 5 in a completion                     ``builtin_err_*``,
+                                                                              ``tc_illegal_*``
+``cp_bus_client``            bus error on the descriptor, load, HARQ read,    ``builtin_err_bus``,
+                             output and HARQ write                            ``harq_bus_error``
+``cp_bus_resp``              SLVERR and DECERR                                ``tc_bus_error_load``
+``cp_cc_out_resp``           SLVERR and DECERR on a Viterbi output write      ``cc_out_bus_error``
+``x_ring_phase``             phase 1 and 0 at ring sizes 2 and 256            ``tc_ring2``, ``tc_ring256``
+``cp_harq``                  first attempt, combining, write-back skipped     ``harq_*``
+                             after an error, partly written
+``x_latency_stall``          read latency at the minimum and 20 cycles or     ``tc_axi_min_latency``,
+                             more, with and without a stalled AR              ``tc_axi_lat20_stalls``
+``c_cpl_ring_full``          completion ring full, also at ring size 2        ``builtin_err_abort_full``,
+                                                                              ``builtin_err_small_ring``
+``c_abort_write_out*``       ``ABORT`` written with a write burst             ``builtin_err_abort_full``
+                             outstanding, also with the ring full
+===========================  ===============================================  ==========================
+
+The cases ``cc_out_bus_error`` and ``cc_out_beats`` aim at the Viterbi output
+writer. The first puts SLVERR or DECERR on the whole output buffer or on its
+first burst only (``output_at`` places the buffer across a 128-byte line), and
+the second writes outputs of up to eight beats at several line offsets with
+write stalls. ``enc_out_bus_error`` does the same for the encoder output, and
+``enc_circ_residues`` runs the turbo encoder at a native size of every residue
+modulo 7. ``tc_random_draw`` takes K, E, rv_start and the decoder settings
+of its jobs from the case seed, so ``make coverage`` runs it and
+``tc_random_k`` a second time with the next seed.
+
+Corner cases of the requirements
+--------------------------------
+
+============================================  =================================
+corner case                                   test
+============================================  =================================
+all-zero LLRs reach the iteration limit and   ``tc_zero_llr`` (6 and 4
+fail the CRC, without hanging                 half-iterations, ``crc_ok`` 0)
+requested K that is a multiple of 7           ``tc_k1652_mult7``
+convolutional block whose survivor never      ``cc_no_bite`` (4 passes,
+bites in four passes                          ``tb_ok`` 0)
+soft combining of saturated LLRs of           ``harq_saturated``
+opposite sign
+abort in the last half-iteration while an     ``builtin_err_abort_full``
+output write is in flight and the
+completion ring is full
+============================================  =================================
+
 Accuracy
 --------
 
