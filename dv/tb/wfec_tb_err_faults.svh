@@ -90,15 +90,17 @@ class wfec_tb_err_faults extends wfec_tb_err_firmware;
   endtask
 
   task test_parity();
-    int unsigned hits[7];
+    int unsigned hits[GRP_DMA+1];
     logic [PTR_W-1:0] ptr;
     logic [31:0] value;
     logic [31:0] w0;
     longint unsigned at;
     longint unsigned span;
 
-    for (int group = GRP_LLR_SYS; group <= GRP_HARD; group++) begin
+    for (int group = GRP_LLR_SYS; group <= GRP_DMA; group++) begin
       string what;
+      // survivors belong to convolutional jobs, checked by the Viterbi unit testbench
+      if (group == GRP_SURVIVOR) continue;
       what = $sformatf("parity group %0d", group);
       hits[group] = 0;
 
@@ -113,7 +115,7 @@ class wfec_tb_err_faults extends wfec_tb_err_firmware;
 
       // Groups 5 and 6 can be rewritten later in the job, so a clean decode is allowed here
       // and the arming time is swept below.
-      if (group < GRP_BOUNDARY || w0[15:12] == ERR_PARITY) begin
+      if (group < GRP_BOUNDARY || group == GRP_DMA || w0[15:12] == ERR_PARITY) begin
         expect_error(ptr, ERR_PARITY, group, what);
         hits[group]++;
         figures.push_back($sformatf("%s: parity error with ERR_INJECT armed before the post", what
