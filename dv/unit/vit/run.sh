@@ -5,16 +5,27 @@ set -euo pipefail
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
 build="${root}/build/vit"
 seed="${SEED:-1}"
+
+# WFEC_COVERAGE names a data file, and the build is instrumented in its own folder
+coverage_flags=()
+coverage_args=()
+if [[ -n "${WFEC_COVERAGE:-}" ]]; then
+  build="${root}/build/vit_cov"
+  coverage_flags=(--coverage-line --coverage-user)
+  coverage_args=("+verilator+coverage+file+${WFEC_COVERAGE}")
+fi
 mkdir -p "${build}"
 cd "${root}"
 
 python3 dv/unit/vit/gen_vectors.py --seed "${seed}" --out "${build}/vectors.txt"
 
-verilator --binary --timing --assert -j 2 \
+# the package, the RAM wrappers, the output client and the Viterbi files, in file-list order
+mapfile -t sources < <(grep -E '^rtl/wfec_(pkg|ram_[a-z0-9_]+|out_client|vit[a-z0-9_]*)\.sv$' rtl/wfec.f)
+
+verilator --binary --timing --assert -j 2 "${coverage_flags[@]}" \
   -Wno-fatal -Wno-UNUSEDPARAM \
   --Mdir "${build}/obj" --top-module tb_wfec_vit -o tb_wfec_vit \
-  rtl/wfec_pkg.sv rtl/wfec_ram_sp.sv \
-  rtl/wfec_vit_acs.sv rtl/wfec_vit_best.sv rtl/wfec_out_client.sv rtl/wfec_vit_wb.sv rtl/wfec_vit.sv \
+  "${sources[@]}" \
   dv/unit/vit/tb_wfec_vit.sv
 
-"${build}/obj/tb_wfec_vit" +vectors="${build}/vectors.txt"
+"${build}/obj/tb_wfec_vit" +vectors="${build}/vectors.txt" "${coverage_args[@]}"
