@@ -281,8 +281,9 @@ completion ring before it initializes the rings. ``cycles`` is informative. Its
 exact value depends on bus timing and is not part of bit-exact checking.
 
 A job that ends with an error has ``crc_checked``, ``crc_ok``, ``tb_ok`` and
-``iters_used`` zero. ``harq_written`` still reports what reached memory. The
-output buffer of a job that ends with an error may be partly written.
+``iters_used`` zero. ``harq_written`` still reports how far the HARQ
+write-back went (HARQ below). The output buffer of a job that ends with an
+error may be partly written.
 
 Job flow
 --------
@@ -425,7 +426,10 @@ buffer, read in the same way as an LLR, for c from 0 to Ncb - 1. With
 HARQ buffer during write-back, as bytes sign-extended from 6 bits, in
 circular-buffer order. A job that ends with an error before its write-back
 leaves the buffer untouched and reports ``harq_written`` 0. A job stopped
-during its write-back reports 1.
+during its write-back reports 1 once its first HARQ write burst has been
+issued, whatever responses its bursts receive, because an error response does
+not say whether the memory kept the data. A job stopped before that burst is
+issued reports 0.
 
 A job does not read its HARQ buffer until every older job with ``harq_en`` has
 finished its HARQ write-back, with all its responses, or has stopped. Two
