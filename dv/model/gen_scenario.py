@@ -12,8 +12,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from wfec_model import descriptor as dsc
 from wfec_model.channel import LLR_SCALE
 from wfec_model.job import (CLIENT_CPL, CLIENT_DESC, CLIENT_HARQ_RD,
-                            CLIENT_LOAD, CLIENT_OUT, JobResult, Memory, bus_error,
-                            completion_words, ring_slot, run_job)
+                            CLIENT_HARQ_WR, CLIENT_LOAD, CLIENT_OUT, JobResult,
+                            Memory, bus_error, completion_words, ring_slot,
+                            run_job)
 from wfec_model.params import conv_ncb, pick_arp, turbo_sizes
 from wfec_model.ratematch import llr_to_bytes, pack_bits, unpack_bits
 from wfec_model.stimulus import (conv_codeword, info_bits,
@@ -343,10 +344,20 @@ def generate(case, name='case'):
             lo, data = job.source
             errors.append(('read', lo, lo + round8(len(data)), resp))
         elif client == 'output':
-            # bytes limits the error to the bursts that start the buffer
-            lo, size = job.output
-            size = round8(number(job.error.get('bytes', size)))
-            errors.append(('write', lo, lo + size, resp))
+            if job.harq:
+                raise ValueError(f'job {job.index}: an output error on a job '
+                                 'with harq_en leaves harq_written to the '
+                                 'order of its write bursts')
+            errors.append(('write', *partial_range(job, *job.output), resp))
+        elif client == 'harq_write':
+            if not job.harq:
+                raise ValueError(f'job {job.index}: a HARQ write error needs '
+                                 'harq_en')
+            if any(other.harq and other.harq[0] == job.harq[0]
+                   for other in jobs if other is not job):
+                raise ValueError(f'job {job.index}: another job uses the same '
+                                 'HARQ buffer, so the error range would hit it')
+            errors.append(('write', *partial_range(job, *job.harq), resp))
         elif client == 'harq_read':
             if not job.harq or job.fields['harq_first']:
                 raise ValueError(f'job {job.index}: a HARQ read error needs '
@@ -396,6 +407,10 @@ def generate(case, name='case'):
                 check_decoded(job)
             if client == 'output':
                 job.result = bus_error(CLIENT_OUT, job.error[1])
+            elif client == 'harq_write':
+                # the first HARQ burst has gone out, whatever its response
+                job.result = bus_error(CLIENT_HARQ_WR,
+                                       job.error[1])._replace(harq_written=1)
             else:
                 for addr, data in job.result.writes:
                     memory.write(addr, data)
@@ -458,6 +473,17 @@ def generate(case, name='case'):
     if limit > 0:
         lines.append(f'throughput {limit:x}')
     return '\n'.join(lines) + '\n'
+
+
+def partial_range(job, lo, size):
+    # offset and bytes narrow the error to the bursts that hold those bytes
+    end = lo + round8(size)
+    start = lo + number(job.error.get('offset', 0))
+    stop = start + round8(number(job.error.get('bytes', end - start)))
+    if start % 8 or not lo <= start < stop <= end:
+        raise ValueError(f'job {job.index}: bus error bytes fall outside '
+                         'the buffer')
+    return start, stop
 
 
 def convert_llrs(job, memory):

@@ -122,3 +122,67 @@ def test_drawn_jobs_follow_the_seed():
     assert first == again and len(cpl) == 5
     assert [r for r in other if r[0] == 'mem'] != [r for r in first if r[0] == 'mem']
     assert [int(r[2], 16) >> 8 & 7 for r in cpl] == [0, 0, 0, 1, 1]
+
+
+HARQ_WRITE = {'seed': 9, 'jobs': [
+    {'op': 'TC_DEC', 'k': 256, 'e': 700, 'max_iter': 2, 'crc_len': 2,
+     'harq_en': 1, 'bus_error': {'client': 'harq_write', 'resp': 2}},
+    {'op': 'TC_DEC', 'k': 256, 'e': 800, 'max_iter': 4, 'crc_len': 2,
+     'harq_en': 1, 'harq_first': 1, 'ebn0_db': 3.0},
+    {'op': 'TC_DEC', 'k': 1024, 'e': 2500, 'max_iter': 2, 'harq_en': 1,
+     'harq_first': 1, 'bus_error': {'client': 'harq_write', 'resp': 3,
+                                    'offset': 1536, 'bytes': 8}}]}
+
+
+def descriptors(recs, count):
+    mem = memory_of(recs, 'mem')
+    return [bytes(mem[0x1000_0000 + 32 * slot + i] for i in range(32))
+            for slot in range(count)]
+
+
+def test_harq_write_error_ranges():
+    recs = records(generate(HARQ_WRITE))
+    desc = descriptors(recs, 3)
+    harq = [int.from_bytes(d[28:32], 'little') for d in desc]
+    errors = [r[1:] for r in recs if r[0] == 'err']
+    assert errors == [
+        ['write', f'{harq[0]:x}', f'{harq[0] + 768:x}', '2'],
+        ['write', f'{harq[2] + 1536:x}', f'{harq[2] + 1544:x}', '3']]
+    assert len({harq[0], harq[1], harq[2]}) == 3
+
+
+def test_harq_write_error_records():
+    recs = records(generate(HARQ_WRITE))
+    cpl = [r for r in recs if r[0] == 'cpl']
+    words = [(int(r[2], 16), int(r[3], 16)) for r in cpl]
+    assert [(w >> 12) & 15 for w, _ in words] == [1, 0, 1]
+    assert [d for _, d in words] == [0x25, 0, 0x35]
+    assert [(w >> 19) & 3 for w, _ in words] == [1, 2, 1]
+    assert [(w >> 16) & 7 for w, _ in words] == [0, 3, 0]
+    assert [(w >> 21) & 31 for w, _ in words] == [0, 8, 0]
+
+    # only the clean job has out records, for its output and HARQ buffer
+    desc = descriptors(recs, 3)
+    regions = {int(r[1], 16) for r in recs if r[0] == 'out'}
+    output, harq = (int.from_bytes(desc[1][o:o + 4], 'little')
+                    for o in (24, 28))
+    first = min(a for a in regions if a >= harq)
+    assert {a for a in regions if a < harq} == {output}
+    assert first == harq
+
+
+def test_harq_write_error_rules():
+    base = {'op': 'TC_DEC', 'k': 256, 'harq_en': 1}
+    error = {'client': 'harq_write', 'resp': 2}
+    with pytest.raises(ValueError, match='needs harq_en'):
+        generate({'jobs': [{'op': 'TC_DEC', 'k': 256, 'bus_error': error}]})
+    with pytest.raises(ValueError, match='same HARQ buffer'):
+        generate({'jobs': [{**base, 'bus_error': error},
+                           {**base, 'harq_first': 1, 'harq_from': 0}]})
+    with pytest.raises(ValueError, match='same HARQ buffer'):
+        generate({'jobs': [{**base, 'harq_first': 1},
+                           {**base, 'harq_from': 0, 'bus_error': error}]})
+    with pytest.raises(ValueError, match='outside the buffer'):
+        generate({'jobs': [{**base, 'bus_error': {**error, 'offset': 768}}]})
+    with pytest.raises(ValueError, match='order of its write bursts'):
+        generate({'jobs': [{**base, 'bus_error': {'client': 'output'}}]})
