@@ -255,7 +255,8 @@ point                        bins                                             hi
 ``cp_err_code``              codes 1 to 5 in a completion                     ``builtin_err_*``,
                                                                               ``tc_illegal_*``
 ``cp_bus_client``            bus error on the descriptor, load, HARQ read,    ``builtin_err_bus``,
-                             output and HARQ write                            ``harq_bus_error``
+                             output and HARQ write                            ``harq_bus_error``,
+                                                                              ``harq_write_error``
 ``cp_bus_resp``              SLVERR and DECERR                                ``tc_bus_error_load``
 ``cp_cc_out_resp``           SLVERR and DECERR on a Viterbi output write      ``cc_out_bus_error``
 ``x_ring_phase``             phase 1 and 0 at ring sizes 2 and 256            ``tc_ring2``, ``tc_ring256``
