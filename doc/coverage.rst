@@ -35,8 +35,8 @@ leaves no data file is reported as ``NODATA`` and fails the run.
 unit script                 coverage option
 ==========================  ==================================================
 ``dv/unit/arp/run.sh``      supported
-``dv/unit/siso/run.sh``     not yet supported
-``dv/unit/vit/run.sh``      not yet supported
+``dv/unit/siso/run.sh``     supported
+``dv/unit/vit/run.sh``      supported
 ==========================  ==================================================
 
 The run fails (exit 1) when any of these holds:
@@ -72,9 +72,7 @@ number of their points that ran, the lines that never ran, the branch arms
 never taken and the functional points, each marked ``hit`` or ``UNHIT`` with
 its count.
 
-The testbench's main coroutine is a single C++ function of several megabytes,
-and gcc takes over half an hour on it at ``-Os``. The coverage build therefore
-compiles with ``OPT_FAST=-O1``.
+The coverage build compiles with the options of ``make test``.
 
 Metrics
 -------
@@ -183,15 +181,17 @@ Unhit cover points
 
    * - point
      - reason
-   * - ``cg_job.cp_bus_client.harq_write``
-     - No test puts an error response on a HARQ write. The specification does
-       not settle ``harq_written`` for a job whose HARQ write bursts all fail,
-       because "what reached memory" gives 0 while "stopped during its
-       write-back" gives 1, so the model has no expected record.
-   * - ``cg_job.cp_harq.partly_written``
-     - A job with ``harq_en`` must be stopped during its HARQ write-back.
-       Scenario cases cannot time an abort, and no directed test stops a job
-       with ``harq_en`` in write-back.
+   * - ``wfec_ctrl_admit.c_abort_admit``
+     - An ``ABORT`` must name a job during the few cycles of its admission
+       (longer for a turbo job while the interleaver check runs). No directed
+       test times an ``ABORT`` write into that window.
+   * - ``wfec_ctrl_fetch.c_drain_hang_fetch``
+     - The drain limit must expire while a descriptor read is outstanding. The
+       hang tests hang data reads and writes, not descriptor reads.
+   * - ``wfec_ratedm_out.wfec_ratedm_out_cov_harq_none``
+     - A job with ``harq_en`` must be stopped after its write-back starts and
+       before its first HARQ write request is taken. No test times an abort or
+       a watchdog expiry into those few cycles.
 
 Exclusions
 ----------
@@ -214,14 +214,14 @@ removed.
    * - every RTL file
      - ```ifndef SYNTHESIS`` blocks
      - Assertion helpers are not part of the netlist.
-   * - ``wfec_ram_sp.sv``, ``wfec_ram_2p.sv``
+   * - ``wfec_ram_tile.sv``
      - ``pick_macro``
      - The constant function runs at elaboration only.
    * - ``wfec_ctrl_seq.sv``
      - case arms that end in ``return``
      - Verilator 5.052 shows zero for such an arm, although ``exec_units``
        and ``wb_units`` run on every job.
-   * - ``wfec_ctrl_admit.sv``, ``wfec_iter.sv``, ``wfec_iter_pack.sv``,
+   * - ``wfec_ctrl_admit.sv``, ``wfec_iter.sv``, ``wfec_out_client.sv``,
        ``wfec_ratedm.sv``, ``wfec_ratedm_out.sv``, ``wfec_vit.sv``
      - ``default`` arm of the state machine
      - Every state has its own arm, so the default runs only on a random
