@@ -357,22 +357,30 @@ flat build before reaching the top level, so it was not kept. A build at
 then needs minutes to reach a test's wait limit (147 s of CPU time for the
 400,000 cycles of m11), so the mutants use the same ``-O1`` build.
 
-Every row was last run with this runner, with the results below. m31 and m34
-wait for top-level tests that exercise the Viterbi write-back, and m28 waits
-for its equivalence proof (``formal/llr_buf/run.sh``), so ``make mutants``
-fails until those are in the tree.
+The table below is from one run of ``make mutants`` on this tree, inside
+``.ci/run``, in 1,136 s with four mutants at a time. Every row was settled.
 
-============  ======  ======  ========  ============================================
-unit          rows    killed  waived    not killed
-============  ======  ======  ========  ============================================
+============  ======  ======  ======  ======  =========================================
+unit          rows    killed  proved  waived  notes
+============  ======  ======  ======  ======  =========================================
 wfec_ctrl     5       5
 wfec_dma      4       4
 wfec_ratedm   4       4
-wfec_llr_buf  2       1                 m28 (survived, proof command missing)
+wfec_llr_buf  2       1       1               m28, under the execute-half rule
 wfec_arp      4       4
-wfec_siso     5       4       m04
-wfec_iter     5       4       m10
-wfec_vit      4       2                 m31, m34 (survived the unit testbench)
+wfec_siso     5       4               1       m04
+wfec_iter     5       4               1       m10
+wfec_vit      4       2       2               m31 and m34
 wfec_enc      3       3
-============  ======  ======  ========  ============================================
+============  ======  ======  ======  ======  =========================================
+
+m31 and m34 cannot be killed by any test, because they are equivalent at the
+ports of their module. m31 holds a captured write response that is read only
+in the cycle after it is captured. m34 widens a beat index whose top bit is set
+only after the last beat is loaded. ``formal/out_client/run.sh`` and
+``formal/vit_wb/run.sh`` prove each by k-induction on a miter of the original
+and a mutated copy made at run time, after checking that the miter fails on a
+deliberately visible fault. The proof of m34 as Yosys reads the out-of-range
+select assumes that every job taken has K from 1 to ``CC_KMAX``, which
+admission guarantees.
 
