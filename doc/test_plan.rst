@@ -147,8 +147,13 @@ item                        contents
 ``formal/llr_buf``          mutant m28 of the LLR buffer changes no response
                             that is read (unbounded, with a rule on the
                             execute half checked over the suite)
-``formal/ctrl``             one in-order completion per fetched descriptor and
-                            the abort bound (bounded, ring of two)
+``formal/ctrl``             ring order of descriptor reads and completion
+                            writes, phase bit and ring space (unbounded); jobs
+                            in flight, one record per fetched job, record
+                            index and the 30-cycle abort bound (depth 40, ring
+                            of two)
+``formal/out_client``,      mutants m31 and m34 change no output (unbounded)
+``formal/vit_wb``
 ``dv/model/tests``          model self-tests (round trips, CRC, interleaver,
                             hand-worked de-matching)
 ==========================  ===================================================
