@@ -21,7 +21,7 @@ SYN_WORK = $(abspath $(BUILD))/syn
 SYN_RESULTS = $(SYN_WORK)/results/ihp-sg13g2/wfec/base
 SYN_REPORTS = $(SYN_WORK)/reports/ihp-sg13g2/wfec/base
 
-.PHONY: all lint elab test formal mutants mutants-draw ram-map synth model-test accuracy coverage clean
+.PHONY: all lint elab test formal mutants mutants-draw ram-map synth pnr pnr-report gls model-test accuracy coverage clean
 
 all: lint elab test
 
@@ -108,13 +108,76 @@ ram-map:
 
 ORFS = cd $(SYN_WORK) && MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(NUM_CORES)
+SYN_LOGS = $(SYN_WORK)/logs/ihp-sg13g2/wfec/base
 
+# whole engine: synthesis, then global placement with the flow's design repair, timed twice
 synth: ram-map
 	mkdir -p $(SYN_WORK)
-	$(ORFS) synth
-	$(ORFS) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta_slow > /dev/null
-	cp $(SYN_WORK)/logs/ihp-sg13g2/wfec/base/sta_slow.log $(SYN_REPORTS)/sta_slow.txt
-	$(PYTHON) scripts/synth_report.py $(SYN_REPORTS)/synth_stat.txt $(SYN_REPORTS)/sta_slow.txt
+	$(ORFS) $(SYN_RESULTS)/1_synth.odb
+	export WFEC_STA_STAGE=synth && $(ORFS) run RUN_SCRIPT=$(abspath syn/sta.tcl) \
+	  RUN_LOG_NAME_STEM=sta_synth > /dev/null
+	$(ORFS) $(SYN_RESULTS)/3_4_place_resized.odb
+	export WFEC_STA_STAGE=place && $(ORFS) run RUN_SCRIPT=$(abspath syn/sta.tcl) \
+	  RUN_LOG_NAME_STEM=sta_place > /dev/null
+	$(PYTHON) scripts/synth_report.py $(SYN_REPORTS)/synth_stat.txt \
+	  $(SYN_LOGS)/sta_synth.log $(SYN_LOGS)/sta_place.log
+
+# layout runs, one after the other: each unit of PNR_UNITS alone (rest is the engine without
+# wfec_vit and wfec_siso, at a reduced KMAX set in syn/config.mk)
+PNR_UNITS ?= vit siso rest
+PNR_CORES ?= 4
+ORFS_PNR = cd $(SYN_WORK) && MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(PNR_CORES)
+REST_SYNTH = $(SYN_WORK)/results/ihp-sg13g2/wfec_rest_synth/base
+
+pnr:
+	mkdir -p $(SYN_WORK)
+	@for unit in $(PNR_UNITS); do \
+	  echo "pnr: wfec_$$unit, log $(SYN_WORK)/pnr_$$unit.log"; \
+	  if [ $$unit = rest ]; then \
+	    $(ORFS_PNR) WFEC_PNR=rest_synth $(REST_SYNTH)/1_2_yosys.v > $(SYN_WORK)/pnr_$$unit.log 2>&1 && \
+	    $(ORFS_PNR) WFEC_PNR=rest_synth run-yosys RUN_YOSYS_ARGS="-c $(abspath syn/cut.tcl)" \
+	      WFEC_CUT_IN=$(REST_SYNTH)/1_2_yosys.v WFEC_CUT_OUT=$(REST_SYNTH)/1_2_cut.v \
+	      >> $(SYN_WORK)/pnr_$$unit.log 2>&1 || continue; \
+	  fi; \
+	  $(ORFS_PNR) WFEC_PNR=$$unit >> $(SYN_WORK)/pnr_$$unit.log 2>&1 && \
+	  $(ORFS_PNR) WFEC_PNR=$$unit run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) \
+	    RUN_LOG_NAME_STEM=pnr_sta > /dev/null 2>&1; \
+	done
+	$(PYTHON) scripts/pnr_report.py --work $(SYN_WORK) $(addprefix wfec_,$(PNR_UNITS))
+
+# figures of layout runs that finished earlier or in the background
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py --work $(SYN_WORK) $(addprefix wfec_,$(PNR_UNITS))
+
+# gate-level check of the whole engine's synthesized netlist (outside CI): two top-level tests in
+# Verilator on the netlist flattened into Liberty functions, then the reset from x in Icarus on the
+# PDK cell models. GLS_KMAX names the KMAX of a reduced netlist.
+STDCELL_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+SRAM_LIBS = $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/*_typ_1p20V_25C.lib)
+GLS_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
+GLS_KMAX ?=
+GLS_DEFINES = FUNCTIONAL $(if $(GLS_KMAX),WFEC_KMAX=$(GLS_KMAX))
+GLS_WORK = $(abspath $(BUILD))/gls
+
+gls:
+	@[ -f $(GLS_NETLIST) ] || { echo "gls: $(GLS_NETLIST) is missing, run make synth first"; exit 1; }
+	mkdir -p $(GLS_WORK)
+	WFEC_GLS_NETLIST=$(GLS_NETLIST) WFEC_GLS_OUT=$(GLS_WORK)/wfec_top_gates.v \
+	  WFEC_GLS_STDCELL_LIB=$(STDCELL_DIR)/lib/sg13g2_stdcell_typ_1p20V_25C.lib \
+	  WFEC_GLS_SRAM_LIBS="$(SRAM_LIBS)" \
+	  yosys -q -l $(GLS_WORK)/netlist.log -c syn/gls/netlist.tcl
+	$(PYTHON) syn/gls/run.py --netlist $(GLS_WORK)/wfec_top_gates.v --build $(GLS_WORK)/tb \
+	  --jobs $(JOBS) $(addprefix --define ,$(filter-out FUNCTIONAL,$(GLS_DEFINES))) tc_k40 cc_k40
+	iverilog -g2012 -gno-specify $(addprefix -D,$(GLS_DEFINES)) -s wfec_gls_reset_tb \
+	  -o $(GLS_WORK)/reset.vvp -y $(SRAM_VERILOG) -Y .v \
+	  $(STDCELL_DIR)/verilog/sg13g2_udp.v $(STDCELL_DIR)/verilog/sg13g2_stdcell.v \
+	  $(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+	  $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+	  rtl/wfec_pkg.sv $(GLS_NETLIST) syn/gls/wfec_gls_reset_tb.sv
+	vvp -n $(GLS_WORK)/reset.vvp > $(GLS_WORK)/reset.log 2>&1; \
+	  grep -E '^(RESULT|ERROR)' $(GLS_WORK)/reset.log | head -20; \
+	  grep -q '^RESULT PASS' $(GLS_WORK)/reset.log
 
 model-test:
 	$(PYTHON) -m pytest -q dv/model/tests

@@ -3,7 +3,7 @@ import re
 import sys
 from pathlib import Path
 
-stat_path, sta_path = (Path(arg) for arg in sys.argv[1:3])
+stat_path, synth_path, place_path = (Path(arg) for arg in sys.argv[1:4])
 failed = False
 
 
@@ -17,44 +17,75 @@ def value(text, label):
     return float(match.group(1)) if match else None
 
 
-# timing
-sta = sta_path.read_text() if sta_path.exists() else ''
-print('Slow corner, before placement')
-for title in ('setup, all paths', 'setup, data paths', 'hold, data paths'):
-    body = section(sta, title)
-    wns = value(body, 'worst slack')
-    tns = value(body, 'tns')
-    if wns is None:
-        print(f'  {title}: section missing in {sta_path}')
-        failed = True
-        continue
-    line = f'  {title}: worst slack {wns:.3f} ns'
-    if tns is not None:
-        line += f', total negative slack {tns:.3f} ns'
-    print(line)
-path = section(sta, 'critical path')
-if path is None or 'data arrival time' not in path:
-    print(f'  critical path: section missing in {sta_path}')
+def missing(what, path):
+    global failed
+    print(f'  {what}: section missing in {path}')
     failed = True
-else:
-    ends = re.findall(r'^(Startpoint|Endpoint): (\S+)', path, re.M)
-    fanout = max((int(n) for n in re.findall(r'^\s+(\d+)\s+-?[\d.]+\s+-?[\d.]+\s', path, re.M)),
-                 default=0)
-    for kind, pin in ends:
-        print(f'  critical path {kind.lower()}: {pin}')
-    print(f'  largest fanout on it: {fanout} (nets are unbuffered before placement)')
 
-# worst setup slack per top-level instance, reset paths left out
-worst = {}
-for pin, slack in re.findall(r'^(\S+) \(.*?\)\s+-?[\d.]+\s+-?[\d.]+\s+(-?[\d.]+) \((?:MET|VIOLATED)\)',
-                             section(sta, 'endpoints') or '', re.M):
-    match = re.match(r'(u_[a-z0-9_]+)[./]', pin)
-    instance = match.group(1) if match else 'ports'
-    count, failing, low = worst.get(instance, (0, 0, float('inf')))
-    worst[instance] = (count + 1, failing + (float(slack) < 0), min(low, float(slack)))
-if not worst:
-    print(f'  endpoints: section missing in {sta_path}')
-    failed = True
+
+def timing(path, titles, stage):
+    """Print the worst slacks and the critical path; return the worst slack per instance."""
+    text = path.read_text(errors='replace') if path.exists() else ''
+    print(f'Slow corner, {stage}')
+    for title in titles:
+        body = section(text, title)
+        wns = value(body, 'worst slack')
+        tns = value(body, 'tns')
+        if wns is None:
+            missing(title, path)
+            continue
+        line = f'  {title}: worst slack {wns:.3f} ns'
+        if tns is not None:
+            line += f', total negative slack {tns:.3f} ns'
+        print(line)
+
+    body = section(text, 'critical path')
+    if body is None or 'data arrival time' not in body:
+        missing('critical path', path)
+    else:
+        for kind, pin in re.findall(r'^(Startpoint|Endpoint): (\S+)', body, re.M):
+            print(f'  critical path {kind.lower()}: {pin}')
+        arrival = body.split('data arrival time')[0]
+        instances = []
+        for pin in re.findall(r'^\s*(?:\d+\s+)?-?[\d.]+\s+-?[\d.]+ [\^v] (\S+) \(\S+\)$',
+                              arrival, re.M):
+            instance = pin.rsplit('/', 1)[0]
+            if not instances or instances[-1] != instance:
+                instances.append(instance)
+        fanout = max((int(n) for n in re.findall(r'^\s+(\d+)\s+-?[\d.]+\s+-?[\d.]+\s', body,
+                                                 re.M)), default=0)
+        print(f'  logic levels on it: {max(len(instances) - 1, 0)}, largest fanout: {fanout}')
+
+    worst = {}
+    for pin, slack in re.findall(
+            r'^(\S+) \(.*?\)\s+-?[\d.]+\s+-?[\d.]+\s+(-?[\d.]+) \((?:MET|VIOLATED)\)',
+            section(text, 'endpoints') or '', re.M):
+        match = re.match(r'(u_[a-z0-9_]+)[./]', pin)
+        instance = match.group(1) if match else 'ports'
+        count, failing, low = worst.get(instance, (0, 0, float('inf')))
+        worst[instance] = (count + 1, failing + (float(slack) < 0), min(low, float(slack)))
+    if not worst:
+        missing('endpoints', path)
+
+    body = section(text, 'high fanout nets')
+    if body is None or section(text, 'end') is None:
+        missing('high fanout nets', path)
+    else:
+        nets = re.findall(r'^(\S+) (\d+)$', body, re.M)
+        if len(nets) != len(body.strip().splitlines()):
+            print(f'  high fanout nets: unparsed line in {path}')
+            failed = True
+        print(f'  nets with over 500 loads: {len(nets)}')
+        for net, loads in sorted(nets, key=lambda item: -int(item[1])):
+            print(f'    {net}: {loads} loads')
+    print()
+    return worst
+
+
+synth = timing(synth_path, ('setup, all paths', 'setup, data paths'),
+               'synthesized netlist (make synth)')
+place = timing(place_path, ('setup, all paths',),
+               'after global placement and repair_design, 3_4_place_resized (make synth)')
 
 # cells and area per module, as yosys reports them after hierarchical synthesis
 stat = stat_path.read_text() if stat_path.exists() else ''
@@ -72,16 +103,26 @@ if not modules:
     print(f'cell and area section missing in {stat_path}')
     sys.exit(1)
 
-print()
+
+def slack_columns(worst, instance):
+    count, failing, low = worst.pop(instance, (0, 0, None))
+    if not count:
+        return f'{"":9} {"":8} {"":9}'
+    return f'{count:9d} {failing:8d} {low:9.3f}'
+
+
+print('Per top-level instance: worst setup slack at the slow corner on the synthesized netlist')
+print('(data paths) and after placement (all paths), with endpoint and failing endpoint counts')
 print(f'{"instance":12} {"cells":>9} {"flops":>8} {"macros":>7} {"area um2":>13} '
-      f'{"endpoints":>10} {"failing":>8} {"wns ns":>9}')
+      f'{"endpoints":>9} {"failing":>8} {"wns synth":>9} '
+      f'{"endpoints":>9} {"failing":>8} {"wns place":>9}')
 for name, (cells, flops, macros, area) in sorted(modules.items(), key=lambda item: -item[1][3]):
     instance = name.split('.')[-1] if '.' in name else name
-    count, failing, low = worst.pop(instance, (0, 0, None))
-    timing = f'{count:10d} {failing:8d} {low:9.3f}' if count else f'{"":10} {"":8} {"":9}'
-    print(f'{instance:12} {cells:9d} {flops:8d} {macros:7d} {area:13.1f} {timing}')
-for instance, (count, failing, low) in sorted(worst.items()):
-    print(f'{instance:12} {"":9} {"":8} {"":7} {"":13} {count:10d} {failing:8d} {low:9.3f}')
+    print(f'{instance:12} {cells:9d} {flops:8d} {macros:7d} {area:13.1f} '
+          f'{slack_columns(synth, instance)} {slack_columns(place, instance)}')
+for instance in sorted(set(synth) | set(place)):
+    print(f'{instance:12} {"":9} {"":8} {"":7} {"":13} '
+          f'{slack_columns(synth, instance)} {slack_columns(place, instance)}')
 total = re.search(r'^\s*Chip area for top module .*?:\s*([\d.]+)', stat, re.M)
 cells = re.search(r'=== design hierarchy ===.*?^\s*(\d+)\s+[\d.E+-]+\s+cells$', stat, re.M | re.S)
 if total and cells:

@@ -1,5 +1,7 @@
-export DESIGN_NAME = wfec_top
-export DESIGN_NICKNAME = wfec
+# WFEC_PNR selects the design: empty for the whole engine (synthesis only), vit or siso for one
+# unit alone, rest for the engine at a reduced KMAX.
+WFEC_PNR ?=
+
 export PLATFORM = ihp-sg13g2
 
 WFEC_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
@@ -11,15 +13,47 @@ export SDC_FILE = $(WFEC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+ifeq ($(WFEC_PNR),)
+export DESIGN_NAME = wfec_top
+export DESIGN_NICKNAME = wfec
+
 # Each top-level instance keeps its own module, under the name slang gives it, so that area can be
 # reported per instance. Everything below an instance is flattened into it.
 WFEC_INSTANCES = $(shell sed -nE 's/^ *(wfec_[a-z0-9_]+) +(u_[a-z0-9_]+)( .*|)$$/\1 \2/p' $(WFEC_ROOT)/rtl/wfec_top.sv)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 export SYNTH_KEEP_MODULES = $(join $(addsuffix $$wfec_top.,$(filter wfec_%,$(WFEC_INSTANCES))),$(filter u_%,$(WFEC_INSTANCES)))
+else ifeq ($(WFEC_PNR),rest_synth)
+# The engine without the Viterbi and MAP units, which are laid out alone. They stay black boxes
+# here and syn/cut.tcl turns their pins into ports of the rest.
+export DESIGN_NAME = wfec_top
+export DESIGN_NICKNAME = wfec_rest_synth
+export VERILOG_DEFINES += -DWFEC_KMAX=$(WFEC_REST_KMAX)
+export SYNTH_BLACKBOXES = wfec_vit wfec_siso
+else ifeq ($(WFEC_PNR),rest)
+export DESIGN_NAME = wfec_top
+export DESIGN_NICKNAME = wfec_rest
+export SYNTH_NETLIST_FILES = $(WORK_HOME)/results/$(PLATFORM)/wfec_rest_synth/base/1_2_cut.v
+else
+export DESIGN_NAME = wfec_$(WFEC_PNR)
+export DESIGN_NICKNAME = wfec_$(WFEC_PNR)
+endif
+
+# reduced size of the LLR and extrinsic RAMs in the rest run, still large enough for macros
+WFEC_REST_KMAX = 2048
 
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+
+# floorplan and power grid of the layout runs
+# The platform's power ring sits 4.5 um outside the core and is 12 um wide, so the core keeps
+# 20 um from the die edge.
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 20
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 20 20
+export PDN_TCL = $(WFEC_ROOT)/syn/pdn.tcl
 
 # SRAM macros the RAM wrappers can choose from
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
@@ -48,7 +82,9 @@ SRAM_MACROS = \
   RM_IHPSG13_2P_512x16_c2_bm_bist \
   RM_IHPSG13_2P_512x32_c2_bm_bist \
   RM_IHPSG13_2P_1024x16_c2_bm_bist \
-  RM_IHPSG13_2P_1024x32_c2_bm_bist
+  RM_IHPSG13_2P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_64x32_c2 \
+  RM_IHPSG13_2P_64x22_c2
 
 export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)

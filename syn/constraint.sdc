@@ -1,4 +1,4 @@
-current_design wfec_top
+current_design $::env(DESIGN_NAME)
 
 set clk_period 12.5
 set in_max 3.0

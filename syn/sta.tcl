@@ -1,25 +1,42 @@
-foreach lib $::env(SLOW_LIB_FILES) {
-  read_liberty $lib
+source $::env(SCRIPTS_DIR)/load.tcl
+if {$::env(WFEC_STA_STAGE) eq "place"} {
+  load_design 3_4_place_resized.odb 2_floorplan.sdc
+  estimate_parasitics -placement
+} else {
+  load_design 1_synth.odb 1_synth.sdc
 }
-read_db $::env(RESULTS_DIR)/1_synth.odb
-read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+
+proc report_setup {} {
+  puts "worst slack max [sta::format_time [sta::worst_slack -corner slow -max] 3]"
+  report_tns -max -digits 3
+}
 
 puts "== setup, all paths"
-report_worst_slack -max -digits 3
-report_tns -max -digits 3
+report_setup
 
-# The reset net is still unbuffered before placement, so the data paths are also timed without it.
-set_false_path -from [get_ports i_rst_n]
-
-puts "== setup, data paths"
-report_worst_slack -max -digits 3
-report_tns -max -digits 3
-
-puts "== hold, data paths"
-report_worst_slack -min -digits 3
+if {$::env(WFEC_STA_STAGE) ne "place"} {
+  # The reset net is still unbuffered before placement, so the data paths are also timed
+  # without it. This exception is for this report only and never reaches the layout runs.
+  set_false_path -from [get_ports i_rst_n]
+  puts "== setup, data paths"
+  report_setup
+}
 
 puts "== critical path"
-report_checks -path_delay max -format full -fields {fanout} -digits 3
+report_checks -path_delay max -corner slow -format full -fields {fanout} -digits 3
 
 puts "== endpoints"
-report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -format end -digits 3
+report_checks -path_delay max -corner slow -group_path_count 1000000 -endpoint_path_count 1 \
+  -format end -digits 3
+
+puts "== high fanout nets"
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set loads [expr {[$net getITermCount] + [$net getBTermCount] - 1}]
+  if {$loads > 500} {
+    puts "[$net getName] $loads"
+  }
+}
+puts "== end"

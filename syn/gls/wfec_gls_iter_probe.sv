@@ -1,0 +1,19 @@
+module wfec_gls_iter_probe
+  import wfec_pkg::*;
+();
+
+  localparam int unsigned HD_BUFS = 3;
+
+  logic [1:0] held_r;
+  logic       o_done;
+  logic       o_hi_start;
+
+  assign held_r     = '0;
+  assign o_done     = 1'b0;
+  assign o_hi_start = 1'b0;
+
+  for (genvar b = 0; b < HD_BUFS; b++) begin : g_hd
+    wfec_gls_ram_probe u_hd_ram ();
+  end
+
+endmodule
