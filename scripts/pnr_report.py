@@ -32,11 +32,12 @@ def path_summary(body, source):
     slack = float(number(body, r'^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)', source, 'path slack'))
     arrival = body.split('data arrival time')[0]
     instances = []
-    for pin in re.findall(r'^\s*-?[\d.]+\s+-?[\d.]+ [\^v] (\S+) \(\S+\)$', arrival, re.M):
+    for pin, cell in re.findall(r'^\s*-?[\d.]+\s+-?[\d.]+ [\^v] (\S+) \((\S+)\)$', arrival,
+                                re.M):
         instance = pin.rsplit('/', 1)[0]
-        if not instances or instances[-1] != instance:
+        if not re.match(r'sg13g2_(buf|dlygate)', cell) and (not instances or instances[-1] != instance):
             instances.append(instance)
-    # the launching flop or port starts the path, every further instance is one level
+    # the launching flop or port starts the path, every further gate but a buffer is one level
     return start, end, slack, max(len(instances) - 1, 0)
 
 
@@ -109,7 +110,7 @@ def main():
                     start, end, slack, depth = figures[f'{check} path {corner}']
                     misses.append(f'{check} at {corner}')
                     print(f'  worst {check} path at {corner}: {start} -> {end}, '
-                          f'slack {slack:.3f} ns, {depth} logic levels')
+                          f'slack {slack:.3f} ns, {depth} logic levels without buffers')
         if misses:
             print(f'  FAIL  {", ".join(misses)}')
             failed = True

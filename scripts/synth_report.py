@@ -47,14 +47,15 @@ def timing(path, titles, stage):
             print(f'  critical path {kind.lower()}: {pin}')
         arrival = body.split('data arrival time')[0]
         instances = []
-        for pin in re.findall(r'^\s*(?:\d+\s+)?-?[\d.]+\s+-?[\d.]+ [\^v] (\S+) \(\S+\)$',
-                              arrival, re.M):
+        for pin, cell in re.findall(
+                r'^\s*(?:\d+\s+)?-?[\d.]+\s+-?[\d.]+ [\^v] (\S+) \((\S+)\)$', arrival, re.M):
             instance = pin.rsplit('/', 1)[0]
-            if not instances or instances[-1] != instance:
+            if not re.match(r'sg13g2_buf_', cell) and (not instances or instances[-1] != instance):
                 instances.append(instance)
         fanout = max((int(n) for n in re.findall(r'^\s+(\d+)\s+-?[\d.]+\s+-?[\d.]+\s', body,
                                                  re.M)), default=0)
-        print(f'  logic levels on it: {max(len(instances) - 1, 0)}, largest fanout: {fanout}')
+        print(f'  logic levels on it, buffers left out: {max(len(instances) - 1, 0)}, '
+              f'largest fanout: {fanout}')
 
     worst = {}
     for pin, slack in re.findall(
@@ -71,13 +72,13 @@ def timing(path, titles, stage):
     if body is None or section(text, 'end') is None:
         missing('high fanout nets', path)
     else:
-        nets = re.findall(r'^(\S+) (\d+)$', body, re.M)
+        nets = re.findall(r'^(\S+) (\d+) (\S+)$', body, re.M)
         if len(nets) != len(body.strip().splitlines()):
             print(f'  high fanout nets: unparsed line in {path}')
             failed = True
         print(f'  nets with over 500 loads: {len(nets)}')
-        for net, loads in sorted(nets, key=lambda item: -int(item[1])):
-            print(f'    {net}: {loads} loads')
+        for net, loads, driver in sorted(nets, key=lambda item: -int(item[1])):
+            print(f'    {net}: {loads} loads, driven by {driver}')
     print()
     return worst
 

@@ -55,6 +55,11 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(WFEC_ROOT)/syn/pdn.tcl
 
+# Setup repair at the floorplan times unplaced, unbuffered nets with wire load models. On
+# wfec_vit that gave -118 ns and no headway in 15 minutes. The floorplan only removes synthesis
+# buffers, and setup is repaired after placement, CTS and global routing.
+export REMOVE_ABC_BUFFERS = 1
+
 # SRAM macros the RAM wrappers can choose from
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS = \

@@ -43,8 +43,8 @@ puts "unrouted nets $unrouted"
 
 foreach corner $::env(CORNERS) {
   puts "== timing $corner"
-  puts "setup [sta::format_time [sta::worst_slack -corner $corner -max] 3]"
-  puts "hold [sta::format_time [sta::worst_slack -corner $corner -min] 3]"
+  puts "setup [format %.3f [sta::worst_slack -corner $corner -max]]"
+  puts "hold [format %.3f [sta::worst_slack -corner $corner -min]]"
 }
 
 foreach corner $::env(CORNERS) {

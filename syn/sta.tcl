@@ -7,7 +7,7 @@ if {$::env(WFEC_STA_STAGE) eq "place"} {
 }
 
 proc report_setup {} {
-  puts "worst slack max [sta::format_time [sta::worst_slack -corner slow -max] 3]"
+  puts "worst slack max [format %.3f [sta::worst_slack -corner slow -max]]"
   report_tns -max -digits 3
 }
 
@@ -35,8 +35,15 @@ foreach net [[ord::get_db_block] getNets] {
     continue
   }
   set loads [expr {[$net getITermCount] + [$net getBTermCount] - 1}]
-  if {$loads > 500} {
-    puts "[$net getName] $loads"
+  if {$loads <= 500} {
+    continue
   }
+  set driver port
+  foreach iterm [$net getITerms] {
+    if {[$iterm isOutputSignal]} {
+      set driver [[[$iterm getInst] getMaster] getName]
+    }
+  }
+  puts "[$net getName] $loads $driver"
 }
 puts "== end"
