@@ -177,6 +177,7 @@ gls:
 	  $(STDCELL_DIR)/verilog/sg13g2_udp.v $(STDCELL_DIR)/verilog/sg13g2_stdcell.v \
 	  $(SRAM_VERILOG)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	  $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+	  $(SRAM_VERILOG)/RM_IHPSG13_2P_core_behavioral_ideal.v \
 	  rtl/wfec_pkg.sv $(GLS_NETLIST) syn/gls/wfec_gls_reset_tb.sv
 	vvp -n $(GLS_WORK)/reset.vvp > $(GLS_WORK)/reset.log 2>&1; \
 	  grep -E '^(RESULT|ERROR)' $(GLS_WORK)/reset.log | head -20; \

@@ -41,7 +41,8 @@ runner.VERILATOR = verilator + [
     *[f'+define+{define}' for define in args.define],
     '-y', str(SRAM), '+libext+.v',
     str(SRAM / 'RM_IHPSG13_1P_core_behavioral_bm_bist.v'),
-    str(SRAM / 'RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v')]
+    str(SRAM / 'RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v'),
+    str(SRAM / 'RM_IHPSG13_2P_core_behavioral_ideal.v')]
 
 sys.argv = [sys.argv[0], '-j', str(args.jobs), '--timeout', str(args.timeout),
             '--build', str(args.build)] + args.tests
