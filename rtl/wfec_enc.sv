@@ -420,19 +420,19 @@ module wfec_enc
           err_detail_nxt = '0;
         end
       end
-      ENC_MOD7:   state_nxt = ENC_COPY;
-      ENC_COPY:   if (!copy_active_r && !o_gen_start && !pipe_busy) state_nxt = ENC_RUN1;
-      ENC_RUN1:   if (walk_end_r && !pipe_busy) state_nxt = ENC_CIRC;
-      ENC_CIRC:   state_nxt = ENC_RUN2;
-      ENC_RUN2:   if (walk_end_r && !pipe_busy) state_nxt = ENC_FINISH;
-      ENC_SEED:   if (walk_end_r && !pipe_busy) state_nxt = ENC_CC_RUN;
+      ENC_MOD7: state_nxt = ENC_COPY;
+      ENC_COPY: if (!copy_active_r && !o_gen_start && !pipe_busy) state_nxt = ENC_RUN1;
+      ENC_RUN1: if (walk_end_r && !pipe_busy) state_nxt = ENC_CIRC;
+      ENC_CIRC: state_nxt = ENC_RUN2;
+      ENC_RUN2: if (walk_end_r && !pipe_busy) state_nxt = ENC_FINISH;
+      ENC_SEED: if (walk_end_r && !pipe_busy) state_nxt = ENC_CC_RUN;
       ENC_CC_RUN: if (walk_end_r && !pipe_busy) state_nxt = ENC_FINISH;
       ENC_FINISH: state_nxt = ENC_DONE;
       ENC_DONE: begin
         state_nxt = ENC_IDLE;
         done_nxt  = 1'b1;
       end
-      default:   state_nxt = ENC_IDLE;
+      default: state_nxt = ENC_IDLE;
     endcase
     if (stop_now) begin
       state_nxt = ENC_DONE;

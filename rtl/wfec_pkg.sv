@@ -145,12 +145,12 @@ package wfec_pkg;
 
   // error detail for bus errors
   typedef enum logic [3:0] {
-    CLI_DESC     = 4'd0,
-    CLI_LOAD     = 4'd1,
-    CLI_HARQ_RD  = 4'd2,
-    CLI_CPL      = 4'd3,
-    CLI_OUT      = 4'd4,
-    CLI_HARQ_WR  = 4'd5
+    CLI_DESC    = 4'd0,
+    CLI_LOAD    = 4'd1,
+    CLI_HARQ_RD = 4'd2,
+    CLI_CPL     = 4'd3,
+    CLI_OUT     = 4'd4,
+    CLI_HARQ_WR = 4'd5
   } dma_client_e;
 
   // descriptor field positions
@@ -234,7 +234,7 @@ package wfec_pkg;
 
   // DMA client requests and streams
   typedef struct packed {
-    logic [AXI_AW-1:0] addr;
+    logic [AXI_AW-1:0]  addr;
     logic [BYTES_W-1:0] bytes;
   } dma_req_t;
 

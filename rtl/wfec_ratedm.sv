@@ -96,6 +96,8 @@ module wfec_ratedm
   logic [AXI_DW-1:0] src_data;
   logic src_err;
   logic src_parity;
+  logic load_parity;
+  logic hrd_parity;
   logic [SLOTS-1:0][LLR_W-1:0] src_value;
 
   // encoder bits
@@ -218,6 +220,9 @@ module wfec_ratedm
       src_parity = dma_parity_err(i_load_beat.err, i_load_beat.resp[1]);
     end
   end
+
+  assign load_parity = dma_parity_err(i_load_err, i_load_resp[1]);
+  assign hrd_parity  = dma_parity_err(i_hrd_err, i_hrd_resp[1]);
 
   // a stored -32 is read as -31, as for a received llr
   always_comb begin
@@ -344,20 +349,20 @@ module wfec_ratedm
     done_nxt       = 1'b0;
 
     if (i_load_done) begin
-      if (dma_parity_err(i_load_err, i_load_resp[1]) && err_r == ERR_NONE) begin
+      if (load_parity && err_r == ERR_NONE) begin
         err_nxt        = ERR_PARITY;
         err_detail_nxt = 8'(GRP_DMA);
-      end else if (i_load_err && !dma_parity_err(i_load_err, i_load_resp[1]) &&
+      end else if (i_load_err && !load_parity &&
                    (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_LOAD)) begin
         err_nxt        = ERR_BUS;
         err_detail_nxt = {2'b00, i_load_resp, CLI_LOAD};
       end
     end
     if (i_hrd_done) begin
-      if (dma_parity_err(i_hrd_err, i_hrd_resp[1]) && err_r == ERR_NONE) begin
+      if (hrd_parity && err_r == ERR_NONE) begin
         err_nxt        = ERR_PARITY;
         err_detail_nxt = 8'(GRP_DMA);
-      end else if (i_hrd_err && !dma_parity_err(i_hrd_err, i_hrd_resp[1]) &&
+      end else if (i_hrd_err && !hrd_parity &&
                    (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_HARQ_RD)) begin
         err_nxt        = ERR_BUS;
         err_detail_nxt = {2'b00, i_hrd_resp, CLI_HARQ_RD};
