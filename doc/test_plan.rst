@@ -204,7 +204,7 @@ Verilator cuts a constant index to the width of the index, so it reads bit 0,
 the half of one cycle back instead of two. ``bash formal/llr_buf/run.sh
 BUILD_DIR`` exits with status 0 only when all four of its steps pass.
 
-1. ``make_mutant.py`` applies row m28 of ``dv/mutants/table.tsv`` to a copy of
+1. ``formal/make_mutant.py`` applies row m28 of ``dv/mutants/table.tsv`` to a copy of
    ``wfec_llr_buf.sv`` in the build folder. It writes a second copy in which the
    index is spelled ``(RAM_RD_LAT-0)%RAM_RD_LAT``.
 2. A Verilator testbench drives both copies and the original buffer with random

@@ -20,10 +20,12 @@ step() {
   echo "llr_buf: $* ($((SECONDS - start)) s)"
 }
 
-# mutated copies from the table row
+# mutated copies from the table row; Verilator cuts a constant bit index to the index width of
+# the vector, so [2] of a two-bit vector reads bit 0, and the second copy spells that out
 step "mutant m28 from dv/mutants/table.tsv"
 rm -rf "${build}/src"
-python3 "${here}/make_mutant.py" m28 "${build}/src"
+python3 "${here}/../make_mutant.py" m28 "${build}/src" \
+  --resolve 'exec_half_r[RAM_RD_LAT-0]' 'exec_half_r[(RAM_RD_LAT-0)%RAM_RD_LAT]'
 
 # Verilator reads the out-of-range select of the row as the second copy spells it
 # the inputs here are free, so the buffer's own assertions stay off

@@ -55,7 +55,7 @@ SBY
 
 step "mutant ${row} from dv/mutants/table.tsv"
 rm -rf "${build}/src"
-python3 "${here}/make_mutant.py" "${row}" "${build}/src"
+python3 "${here}/../make_mutant.py" "${row}" "${build}/src"
 
 step "miter proof"
 solve proof "${build}/src/${unit}_${row}.sv" prove 4

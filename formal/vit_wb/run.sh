@@ -56,9 +56,13 @@ SBY
   grep 'summary\|DONE' "${dir}.log" || true
 }
 
+# Verilator cuts the start of a part select to the index width of the vector, so a start past
+# the top of i_bits wraps round, and the second copy spells that out as a modulo
 step "mutant ${row} from dv/mutants/table.tsv"
 rm -rf "${build}/src"
-python3 "${here}/make_mutant.py" "${row}" "${build}/src"
+python3 "${here}/../make_mutant.py" "${row}" "${build}/src" \
+  --resolve "i_bits[AXI_DW*32'(index[BEAT_W-1:0])+:AXI_DW]" \
+  "i_bits[(AXI_DW*32'(index[BEAT_W-1:0]))%CC_KMAX+:AXI_DW]"
 
 # Verilator reads the out-of-range select of the row as the second copy spells it
 step "Verilator reading of the mutated select"

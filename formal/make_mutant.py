@@ -5,7 +5,7 @@ import re
 import sys
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parents[2]
+ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / 'dv' / 'mutants' / 'table.tsv'
 
 
@@ -51,6 +51,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument('row')
     parser.add_argument('out', type=Path)
+    parser.add_argument('--resolve', nargs=2, metavar=('SELECT', 'SPELLED'),
+                        help='also write a copy with SELECT of the mutated line replaced')
     args = parser.parse_args()
 
     row = table_row(args.row)
@@ -60,6 +62,15 @@ def main():
     index = apply_row(lines, row)
     args.out.mkdir(parents=True, exist_ok=True)
     (args.out / f'{module}_{args.row}.sv').write_text(renamed(lines, module, f'{module}_{args.row}'))
+
+    # an out-of-range select, spelled out as the simulator reads it, in a second copy
+    if args.resolve:
+        select, spelled = args.resolve
+        if select not in lines[index]:
+            sys.exit(f"{args.row}: the mutated line has no {select} to resolve")
+        lines[index] = lines[index].replace(select, spelled)
+        (args.out / f'{module}_{args.row}_read.sv').write_text(
+            renamed(lines, module, f'{module}_{args.row}_read'))
     print(f"{args.row}: {row['file']} line {index + 1}")
 
 
