@@ -103,39 +103,49 @@ Cover points.
 Results
 -------
 
-The figures below are from one run of ``make coverage`` on this branch, in a
-copy of the tree with two changes that are not in the tree yet: the coverage
-option above in the unit scripts of ``siso`` and ``vit``, and the exclusions of
-the ``default`` arms of ``wfec_iter.sv``, ``wfec_ratedm.sv``,
-``wfec_ratedm_out.sv`` and ``wfec_vit.sv`` matched to their renamed idle states
-(``IT_IDLE``, ``RDM_IDLE``, ``OUT_IDLE``, ``VIT_IDLE``). Without the second
-change those four exclusions match no point and the run fails. Every run passed
-and left data.
+The figures below are from one run of ``make coverage`` inside ``.ci/run`` on
+a clean clone of this tree, with four jobs, in 169 s. Every run passed and left
+data. The figures change with the RTL and the tests, so the printout of the
+latest run is the reference.
 
 ==========================  =====  ======  ========  ========
 file                        lines  line %  branches  branch %
 ==========================  =====  ======  ========  ========
 ``wfec_arp.sv``               180   100.0        38     100.0
-``wfec_ctrl.sv``              200   100.0        60      96.7
 ``wfec_ctrl_admit.sv``        195    97.4        38      92.1
+``wfec_ctrl_cpl.sv``           60   100.0        24      91.7
 ``wfec_ctrl_fetch.sv``        101   100.0        26     100.0
-``wfec_ctrl_seq.sv``          209   100.0        58      98.3
-``wfec_dma.sv``                81   100.0        34     100.0
-``wfec_dma_rdc.sv``            57   100.0        24     100.0
+``wfec_ctrl_halt.sv``          29   100.0        12     100.0
+``wfec_ctrl_regs.sv``         117   100.0        32     100.0
+``wfec_ctrl_seq.sv``          213   100.0        60      98.3
+``wfec_dma.sv``                 3   100.0         2     100.0
+``wfec_dma_arb.sv``            24   100.0        10     100.0
+``wfec_dma_rd.sv``             16   100.0         6     100.0
+``wfec_dma_rdc.sv``            60   100.0        24     100.0
 ``wfec_dma_split.sv``          18   100.0        10     100.0
+``wfec_dma_wr.sv``             21   100.0        10     100.0
 ``wfec_dma_wrc.sv``            63   100.0        20     100.0
-``wfec_enc.sv``               307    98.7       104      94.2
+``wfec_enc.sv``               246    98.4        94      93.6
 ``wfec_enc_circ.sv``           51   100.0         0         -
+``wfec_enc_trellis.sv``        64   100.0        12     100.0
 ``wfec_fifo.sv``               25   100.0        16     100.0
-``wfec_iter.sv``              207   100.0        72     100.0
+``wfec_fifo_ram.sv``           60   100.0        22     100.0
+``wfec_iter.sv``              139   100.0        52     100.0
 ``wfec_iter_crc.sv``          111   100.0        40      97.5
-``wfec_iter_pack.sv``         138   100.0        52      94.2
-``wfec_llr_buf.sv``            30   100.0         2     100.0
-``wfec_ram_2p.sv``             16   100.0         6      83.3
-``wfec_ram_sp.sv``             16   100.0         6     100.0
-``wfec_ratedm.sv``            394    99.2       128      99.2
-``wfec_ratedm_out.sv``        346    98.8       140      96.4
+``wfec_iter_pack.sv``          79   100.0        24     100.0
+``wfec_iter_step.sv``          71   100.0        22     100.0
+``wfec_llr_buf.sv``            32   100.0         2     100.0
+``wfec_out_client.sv``         61   100.0        30      93.3
+``wfec_ram_2p.sv``              6   100.0         4     100.0
+``wfec_ram_sp.sv``              6   100.0         4     100.0
+``wfec_ram_tile.sv``           10   100.0         2     100.0
+``wfec_ratedm.sv``            168    94.6        64      98.4
+``wfec_ratedm_client.sv``      31   100.0        18     100.0
+``wfec_ratedm_grp.sv``         35   100.0        14     100.0
+``wfec_ratedm_out.sv``        156    98.7        72      97.2
 ``wfec_ratedm_raw.sv``         71   100.0        26     100.0
+``wfec_ratedm_read.sv``       167    98.8        60      98.3
+``wfec_ratedm_trk.sv``        168   100.0        40     100.0
 ``wfec_ratedm_wcb.sv``         85   100.0        22     100.0
 ``wfec_siso.sv``              145   100.0        56     100.0
 ``wfec_siso_acs.sv``           28   100.0         4     100.0
@@ -143,33 +153,28 @@ file                        lines  line %  branches  branch %
 ``wfec_vit.sv``               170   100.0        70     100.0
 ``wfec_vit_acs.sv``            67   100.0        20     100.0
 ``wfec_vit_best.sv``           43   100.0        12     100.0
-``wfec_vit_wb.sv``             69   100.0        34      94.1
-total                        3489    99.5      1126      97.8
+``wfec_vit_wb.sv``             18   100.0         8     100.0
+==========================  =====  ======  ========  ========
+total                        3479    99.4      1130      98.3
 ==========================  =====  ======  ========  ========
 
-``wfec_pkg.sv`` and ``wfec_top.sv`` hold no procedural code and have no points.
-The figures change with the RTL and the tests, so the printout of the latest
-run is the reference.
-
-Of the 95 functional points, 91 covergroup bins and four ``cover property``
-statements of ``dv/tb/wfec_tb_cover.sv``, 93 were hit. The RTL held no
-``cover property`` yet. The two unhit bins are listed under
-`Unhit cover points`_.
-
-With two jobs on a shared machine the build took 10 minutes and the 80 runs
-(75 suite tests, two second-seed runs, three unit scripts) 3.5 to 6.5 minutes,
-so ``make coverage`` takes about 17 minutes from a clean build folder.
+Of the 142 functional points, 139 were hit. The three unhit points are listed
+under `Unhit cover points`_.
 
 The lines that never ran are these:
 
 ==========================  ==================================================
 file                        code that never ran
 ==========================  ==================================================
-``wfec_ctrl_admit.sv``      abort of a job while it is in admission (314-318)
-``wfec_enc.sv``             stop of an encode job (368-369, 524-525)
-``wfec_ratedm.sv``          699-701, an LLR parity error at a stop
-``wfec_ratedm_out.sv``      394-395 and 613-614, among the start bit in lane
-                            2, a parity error on an output chunk and a stop
+``wfec_ctrl_admit.sv``      abort of a job while it is in admission
+``wfec_enc.sv``             a stop of an encode job, and an LLR parity error
+                            that ends it
+``wfec_ratedm.sv``          an LLR parity error at a stop, and a DMA buffer
+                            parity error reported only at the end of a read
+                            (in the tests a bad word always arrives first as
+                            an error beat)
+``wfec_ratedm_out.sv``      an LLR parity error on an output chunk at a stop
+``wfec_ratedm_read.sv``     an LLR parity error in a word read for output
 ==========================  ==================================================
 
 Unhit cover points

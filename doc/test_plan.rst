@@ -363,7 +363,7 @@ then needs minutes to reach a test's wait limit (147 s of CPU time for the
 400,000 cycles of m11), so the mutants use the same ``-O1`` build.
 
 The table below is from one run of ``make mutants`` on this tree, inside
-``.ci/run``, in 1,136 s with four mutants at a time. Every row was settled.
+``.ci/run``, in 735 s with four mutants at a time. Every row was settled.
 
 ============  ======  ======  ======  ======  =========================================
 unit          rows    killed  proved  waived  notes

@@ -58,32 +58,36 @@ that cover them. Firmware includes `sw/wfec_regs.h`.
 |---|---|
 | `rtl/` | SystemVerilog RTL, `wfec.f` file list, lint waivers |
 | `dv/model/` | bit-exact Python reference model, scenario generator, accuracy runs |
-| `dv/tb/` | top-level testbench (APB tasks, AXI memory model, scoreboard) |
+| `dv/tb/` | top-level testbench (APB tasks, AXI memory model, scoreboard, cover points) |
 | `dv/tests/cases/` | test cases written for this project |
 | `dv/unit/` | unit testbenches |
 | `dv/mutants/` | mutant table and runner (deliberate test bugs) |
-| `formal/` | SymbiYosys proofs |
-| `syn/` | OpenROAD flow configuration and constraints |
+| `formal/` | SymbiYosys proofs, including the equivalence proofs of three mutants |
+| `syn/` | OpenROAD flow configuration, constraints, power grid and the gate-level check |
 | `doc/` | specification and design documents |
 | `sw/` | register header |
 
 ## Running
 
 ```
-make test       # top-level and unit testbenches (the CI test command)
+make test       # model self-tests, top-level suite and unit testbenches (the CI test command)
 make lint       # Verilator -Wall and slang on rtl/wfec.f
 make elab       # Yosys: no latch, loop, undriven or multiply driven net
+make ram-map    # RAM wrappers and RAM FIFO against their model, flop and macro bodies
+make coverage   # line, branch and functional coverage over rtl/
 make formal     # SymbiYosys proofs
-make coverage   # line and branch coverage of the RTL under the top-level tests
-make model-test # reference model self-tests (also run by make test)
-make mutants    # mutant runs for the units listed in the Makefile
+make mutants    # every unit's mutants (deliberate test bugs) against their tests or proofs
 make accuracy   # turbo and Viterbi accuracy against floating-point decoders
-make synth      # synthesis and slow-corner timing (outside CI)
+make synth      # whole engine: synthesis, global placement and slow-corner timing (outside CI)
+make pnr        # layout per unit: wfec_vit, wfec_siso, the rest at KMAX 2048 (outside CI)
+make gls        # gate-level check of the make synth netlist (outside CI)
 ```
 
-The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys,
-Python 3.11 with NumPy and pytest, and OpenROAD-flow-scripts with the IHP
-SG13G2 PDK.
+`.ci/run` runs lint, test, elab, ram-map, coverage, formal and mutants. The
+tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys,
+Icarus Verilog 13, Python 3.11 with NumPy and pytest, and
+OpenROAD-flow-scripts with the IHP SG13G2 PDK and its SRAM macros.
+`syn/README.md` describes the flow, the per-unit layout and its sizes.
 
 ## Measured results
 
@@ -95,61 +99,81 @@ SG13G2 PDK.
 | recovery after an error or abort, to the completion write | within 2,000 cycles | 106 cycles at most over the bus, parity, watchdog and abort cases | `make test` (`builtin_err_*`) |
 | K = 512 convolutional job, four passes, Execute step | within 8,804 cycles | 8,756 cycles | `make test` (Viterbi unit testbench) |
 | TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,025 cycles | `make test` (`enc_k6144_alone`) |
-| line coverage of `rtl/` under the top-level tests | at least 90% | 98.3% of lines, 96.0% of branch arms | `make coverage` |
-| synthesis, IHP SG13G2 slow corner, before placement | no negative setup slack at 12.5 ns | worst slack -97.7 ns in `wfec_siso`, +3.4 ns or better in every other unit, 560,597 cells, 12.11 mm2 with 65 SRAM macros | `make synth` |
+| line and branch coverage of `rtl/`, top-level suite, second seeds and unit testbenches | at least 90 % each | 99.4 % of lines, 98.3 % of branch arms, 139 of 142 functional points hit, the rest listed with reasons in `doc/coverage.rst` | `make coverage` |
+| mutants, every unit | each killed, proved equivalent or waived (at most two waived) | 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived | `make mutants` |
+| CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 30 minutes in all | lint, test and elab in 160 s, everything in 1,127 s (18.8 minutes), with a layout run using 4 of the 8 cores | `.ci/run` |
+| whole engine, synthesized netlist, IHP SG13G2 slow corner | no negative setup slack at 12.5 ns after placement | 350,664 cells, 9.65 mm2, 82 SRAM macros; before placement -363.5 ns in `wfec_vit` from unbuffered fanout (2,985 loads), +2.6 ns or better in every unit but `wfec_vit`, `wfec_ctrl` (-38.7 ns) and `wfec_llr_buf` (-38.3 ns); after placement not measured (known issues) | `make synth` |
+| `wfec_vit` alone, slow corner, 12.5 ns | no negative setup or hold slack | after placement and buffering +0.226 ns, after clock-tree synthesis +0.10 ns with no hold violation, after global-route repair +0.040 ns; detailed routing not finished | `make pnr` (`PNR_UNITS=vit`) |
+| gate-level check of the full-size `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset | `make gls` |
 
 The turbo accuracy run quantizes channel LLRs as round(clip(4 x 2y/sigma^2,
--31, 31)). The same scaling feeds every test case. The Viterbi gap moved
-between 0.075 and 0.140 dB at rate 1/2 between two runs on different frames, so
-it should be read as about 0.1 dB. The completion record's cycle count of every
-job is printed in the test logs.
+-31, 31)). The same scaling feeds every test case. The accuracy figures were
+measured before this release and the decoders of the model have not changed
+since. The Viterbi gap moved between 0.075 and 0.140 dB at rate 1/2 between
+two runs on different frames, so it should be read as about 0.1 dB. The
+completion record's cycle count of every job is printed in the test logs.
 
 ## Known issues
 
-Each line is a miss, a weakness or a part not yet done, with its reason.
+Each line is a miss, a weakness or a part not yet done, with its reason. None
+is a known data corruption or hang.
 
-- Timing is not closed at 80 MHz. The enable of the MAP processors' tag store
-  drives 3,232 flops through one unbuffered net, which gives -97.7 ns before
-  placement (`make synth`). Worst hold slack is -0.70 ns with ideal clocks.
-  Placement, clock-tree synthesis and `make pnr` have not been run.
-- `wfec_siso` takes 281,000 cells and 31,000 flops because its window stores are
-  arrays under 4,096 bits, which the flow builds from flops. `wfec_dma` holds
-  about 9,300 flops of FIFOs. Both should move to SRAM macros.
-- The proofs are partly bounded. `formal/enc` runs to depth 36, which covers
-  convolutional jobs and turbo jobs at Kn = 16 but not complete runs at larger
-  Kn. `formal/vit` proves the spread at 8 and 16 states to depths 10 and 8,
-  not at 256 states, where only the simulation assertions hold it.
-  `formal/siso` proves the inductive step per state row, and its base case
+- The layout flow has not completed. `make pnr` is set up for `wfec_vit` alone,
+  `wfec_siso` alone and the rest at `WFEC_KMAX` = 2048. The `wfec_vit` run
+  reached detailed routing with +0.040 ns of setup slack at the slow corner
+  after global-route repair, and its routed figures, DRC count and fast-corner
+  hold are not yet known. `wfec_siso` and the rest have not been laid out.
+  Release 1.0 waits for these runs.
+- Timing of the whole engine at 80 MHz is not known after placement. The one
+  `make synth` run of this RTL was stopped in global placement (the process was
+  killed while other builds shared the machine's 24 GB), so only the
+  pre-placement figure of -363.5 ns exists. That figure comes from unbuffered
+  fanout in `wfec_vit` (`group_r` with 1,471 loads driving a 2,985-load decode
+  net), which placement buffers: `wfec_vit` alone reaches +0.226 ns after
+  placement. `wfec_vit` has little margin. Its limiting path runs from
+  `group_r` through the metric-select multiplexers to the ACS registers (21
+  logic levels), and one run with placement parasitics on the post-CTS netlist
+  gave -0.016 ns to `o_buf_req`. Registering the selected metric group one
+  cycle ahead of the ACS, and `o_buf_req`, would add margin. Worst hold slack
+  with ideal clocks is -0.77 ns in `wfec_siso` before clock-tree synthesis.
+- `formal/vit` proves the path-metric spread at 8 and 16 states to depths 10
+  and 8, not at 256 states, where only the simulation assertions hold it.
+  Induction at 256 states did not finish elaboration, and the per-level
+  bounds at 8 and 16 states gave no answer within 10 minutes.
+- `formal/ctrl` proves the ring order of descriptor reads and completion
+  writes, the phase bit and ring space without a bound (abc pdr). Jobs in
+  flight, one record per fetched job, the record index and the 30-cycle abort
+  bound are checked to depth 40 with a ring of two entries. The 64-cycle
+  completion bound cannot fail within that depth. Halts, the watchdog,
+  completion-write errors and larger rings are left out. Both bounds are also
+  concurrent assertions checked in every top-level test.
+- `formal/siso` proves the inductive step per state row, and its base case
   (zero metrics) is argued rather than run.
-  `formal/ctrl` checks one in-order completion per fetched descriptor and an
-  abort bound of 30 cycles by bounded model checking to depth 36 with a ring
-  of two entries. Its unbounded task did not finish, and the abort bound has
-  no concurrent SVA counterpart in Verilator yet.
-- Coverage is measured with one seed and without the unit testbenches. There
-  is no toggle or state-transition coverage. The uncovered lines are mostly
-  stop paths of the encoder and Viterbi units and bus errors on the HARQ read
-  (`doc/coverage.rst`).
-- Several RTL files pass 600 lines including declarations and assertions
-  (`wfec_ratedm` 863, `wfec_ratedm_out` 700, `wfec_ctrl` 689, `wfec_dma` 684,
-  `wfec_iter` 635, `wfec_enc` 618, `wfec_siso` 606), and `dv/tb/wfec_tb_err.sv`
-  has about 1,260 lines. They have not been split yet.
-- The state enums of the controller, DMA and stage units are declared inside
-  their modules rather than in `wfec_pkg`.
-- The Viterbi Execute step at K = 512 with four passes has a margin of 48
-  cycles on its limit, partly from a four-cycle LLR prologue in every pass.
+- `formal/enc` replaces the LLR buffer by a model that keeps bit 0 of each
+  entry with clean parity, so stops on a parity error are not covered, and its
+  invariants name registers inside `wfec_enc`.
+- The equivalence proof of mutant m28 (`formal/llr_buf`) holds under the rule
+  that the execute half does not change in the cycle after an execute read.
+  `wfec_llr_buf` asserts that rule in every top-level test, which is a check
+  in simulation, not a proof over all users. The proof runs at `WFEC_KMAX` =
+  64. It is a SymbiYosys miter, because eqy cannot carry the environment rule.
+- Three cover points are not hit: an abort during admission, a drain limit
+  that expires while a descriptor read hangs, and a HARQ write-back stopped
+  before its first request (`doc/coverage.rst`). There is no toggle or
+  state-transition coverage.
+- A parity error in the DMA read buffers is carried to the rate de-matcher as
+  an error beat with an OKAY or EXOKAY response, a code that no AXI error
+  response can take. The output and HARQ write FIFOs (16 words of 64 bits each)
+  are flop FIFOs without parity.
+- A HARQ write error on the second attempt of one block in the same buffer is
+  not tested, because the testbench's error ranges hold for a whole case.
+- The model's turbo decoder leaves one bit wrong at 8 dB for K = 256, E = 600,
+  rv_start 0 and ARP (253, [15, 139, 27, 151]) at 4, 8 and 15 iterations. It
+  was seen while choosing test parameters and has not been investigated.
+- `dv/tb/wfec_tb_directed.sv` has 828 lines and has not been split.
 - A parity error injected into a survivor word is seen only if the last pass's
   traceback reads it, because each pass rewrites the survivor RAM.
+- The Viterbi Execute step at K = 512 with four passes has a margin of 48
+  cycles on its limit, partly from a four-cycle LLR prologue in every pass.
 - The cycle count in the completion record is informative and is not compared
   with any reference.
-- The mutant run leaves survivors in two units, so their rows are not yet in
-  CI's mutant run. In `wfec_llr_buf`, m28 (the read-half delay taken one cycle
-  short) cannot change any result, because the execute half never changes
-  while a read is in flight. Only two mutants may be waived, and m04 and m10
-  already are, so it needs an equivalence proof. In `wfec_vit`,
-  m31 (response code held at zero) and m34 (beat index one bit wider) survive
-  the Viterbi unit testbench and need a test or a proof. The other seven
-  units' mutants run in CI, each against the tests that killed it in a full
-  run of the suite.
-- CI runs lint, test, elab, the RAM mapping check, coverage, formal and the
-  mutants, which takes well over the half hour aimed at, mostly in Verilator
-  builds of the top-level testbench for each mutant and in `formal/enc`.
