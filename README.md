@@ -103,7 +103,7 @@ OpenROAD-flow-scripts with the IHP SG13G2 PDK and its SRAM macros.
 | mutants, every unit | each killed, proved equivalent or waived (at most two waived) | 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived | `make mutants` |
 | CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 30 minutes in all | lint, test and elab in 160 s, everything in 1,127 s (18.8 minutes), with a layout run using 4 of the 8 cores | `.ci/run` |
 | whole engine, synthesized netlist, IHP SG13G2 slow corner | no negative setup slack at 12.5 ns after placement | 350,664 cells, 9.65 mm2, 82 SRAM macros; before placement -363.5 ns in `wfec_vit` from unbuffered fanout (2,985 loads), +2.6 ns or better in every unit but `wfec_vit`, `wfec_ctrl` (-38.7 ns) and `wfec_llr_buf` (-38.3 ns); after placement not measured (known issues) | `make synth` |
-| `wfec_vit` alone, slow corner, 12.5 ns | no negative setup or hold slack | after placement and buffering +0.226 ns, after clock-tree synthesis +0.10 ns with no hold violation, after global-route repair +0.040 ns; detailed routing not finished | `make pnr` (`PNR_UNITS=vit`) |
+| `wfec_vit` alone, slow corner, 12.5 ns | no negative setup or hold slack | after placement and buffering +0.226 ns, after clock-tree synthesis +0.10 ns with no hold violation, after global-route repair +0.040 ns; the run ended in detailed routing before it finished | `make pnr` (`PNR_UNITS=vit`) |
 | gate-level check of the full-size `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset | `make gls` |
 
 The turbo accuracy run quantizes channel LLRs as round(clip(4 x 2y/sigma^2,
@@ -119,15 +119,16 @@ Each line is a miss, a weakness or a part not yet done, with its reason. None
 is a known data corruption or hang.
 
 - The layout flow has not completed. `make pnr` is set up for `wfec_vit` alone,
-  `wfec_siso` alone and the rest at `WFEC_KMAX` = 2048. The `wfec_vit` run
-  reached detailed routing with +0.040 ns of setup slack at the slow corner
-  after global-route repair, and its routed figures, DRC count and fast-corner
-  hold are not yet known. `wfec_siso` and the rest have not been laid out.
-  Release 1.0 waits for these runs.
+  `wfec_siso` alone and the rest at `WFEC_KMAX` = 2048. The one `wfec_vit` run
+  had +0.040 ns of setup slack at the slow corner after global-route repair
+  and ended in detailed routing before it finished, at the same moment as the
+  whole-engine placement below. The cause was not established. Its routed
+  figures, DRC count and fast-corner hold are not known. `wfec_siso` and the
+  rest have not been laid out. Release 1.0 waits for these runs.
 - Timing of the whole engine at 80 MHz is not known after placement. The one
-  `make synth` run of this RTL was stopped in global placement (the process was
-  killed while other builds shared the machine's 24 GB), so only the
-  pre-placement figure of -363.5 ns exists. That figure comes from unbuffered
+  `make synth` run of this RTL ended in global placement before it finished
+  (the flow reports the process as killed), so only the pre-placement figure
+  of -363.5 ns exists. That figure comes from unbuffered
   fanout in `wfec_vit` (`group_r` with 1,471 loads driving a 2,985-load decode
   net), which placement buffers: `wfec_vit` alone reaches +0.226 ns after
   placement. `wfec_vit` has little margin. Its limiting path runs from
