@@ -13,10 +13,8 @@ module wfec_tb_directed
   localparam logic [31:0] CPL_BASE = 32'h1010_0000;
   localparam int unsigned POLL_LIMIT = 2000;
 
-  // field positions of STATUS and FATAL_INFO
-  localparam int unsigned ST_ENABLED = 0;
+  // busy bit of STATUS
   localparam int unsigned ST_BUSY = 1;
-  localparam int unsigned ST_HALTED = 2;
 
   wfec_tb_rng rng = new(7);
   int unsigned ring_log2 = RING_MAX_LOG2;

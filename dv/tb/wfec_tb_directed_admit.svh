@@ -34,20 +34,6 @@ class wfec_tb_directed_admit extends wfec_tb_directed_firmware;
     return f;
   endfunction
 
-  function fields_t base_conv(logic [2:0] opcode);
-    fields_t f;
-    f = '{default: '0};
-    f.opcode = opcode;
-    f.max_iter = (opcode == OP_CC_DEC) ? 4'd2 : 4'd0;
-    f.k = 13'd100;
-    f.e = 16'd300;
-    f.cc_rate = 1'b1;
-    f.g = '{9'o557, 9'o663, 9'o711};
-    f.source = 32'h2000_0000;
-    f.output_addr = 32'h3000_0000;
-    return f;
-  endfunction
-
   function void write_descriptor(logic [31:0] base, fields_t f);
     logic [31:0] words[8];
     bit turbo;

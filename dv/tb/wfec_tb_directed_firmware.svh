@@ -43,10 +43,6 @@ class wfec_tb_directed_firmware;
     if (doorbell) bus.write_ok(REG_DESC_TAIL, 32'(desc_tail));
   endtask
 
-  task read_field(logic [APB_AW-1:0] addr, output logic [31:0] value);
-    bus.read_ok(addr, value);
-  endtask
-
   task wait_cpl_tail(logic [PTR_W-1:0] target, string what);
     logic [31:0] tail;
     for (int i = 0; i < POLL_LIMIT; i++) begin
