@@ -1,4 +1,5 @@
 class wfec_tb_directed_admit extends wfec_tb_directed_firmware;
+
   // descriptor fields, written straight from the descriptor table
   typedef struct {
     logic [2:0]  opcode;
@@ -24,7 +25,7 @@ class wfec_tb_directed_admit extends wfec_tb_directed_firmware;
   function fields_t base_turbo();
     fields_t f;
     f = '{default: '0};
-    f.opcode = OP_TC_DEC;
+    f.opcode = OPCODE_TC_DEC;
     f.max_iter = 4'd2;
     f.k = 13'd40;
     f.e = 16'd140;
@@ -37,7 +38,7 @@ class wfec_tb_directed_admit extends wfec_tb_directed_firmware;
   function void write_descriptor(logic [31:0] base, fields_t f);
     logic [31:0] words[8];
     bit turbo;
-    turbo = (f.opcode == OP_TC_DEC) || (f.opcode == OP_TC_ENC);
+    turbo = (f.opcode == OPCODE_TC_DEC) || (f.opcode == OPCODE_TC_ENC);
     words = '{default: '0};
     words[0] = {f.crc_poly, f.max_iter, f.harq_en, f.opcode};
     words[1] = {f.stop_on_crc, f.crc_len, f.e, f.k};
@@ -129,7 +130,7 @@ class wfec_tb_directed_admit extends wfec_tb_directed_firmware;
     jobs.push_back(f);
     details.push_back(7);
     f = base_turbo();
-    f.crc_len = CRC_16;
+    f.crc_len = CRC_LEN_16;
     f.crc_poly = 24'h01_1021;
     jobs.push_back(f);
     details.push_back(7);
@@ -176,10 +177,12 @@ class wfec_tb_directed_admit extends wfec_tb_directed_firmware;
 
 
     setup_rings(6, 32'h0);
+    check(jobs.size() < ring_size(), "admission jobs must fit the ring");
     bus.write_ok(REG_CTRL, 32'h1);
     first = desc_tail;
     foreach (jobs[i]) begin
-      write_descriptor(DESC_BASE + DESC_BYTES * (int'(desc_tail) & (ring_size() - 1)), jobs[i]);
+      write_descriptor(DESC_BASE + DESCRIPTOR_BYTES * (int'(desc_tail) & (ring_size() - 1)),
+                       jobs[i]);
       posted_opcode[int'(desc_tail)] = jobs[i].opcode;
       desc_tail = (desc_tail + 1) & ptr_mask();
     end
@@ -190,17 +193,18 @@ class wfec_tb_directed_admit extends wfec_tb_directed_firmware;
       logic [31:0] base;
       logic [31:0] w0;
       ptr = (first + PTR_W'(i)) & ptr_mask();
-      base = CPL_BASE + CPL_BYTES * (int'(ptr) & (ring_size() - 1));
+      base = CPL_BASE + RECORD_BYTES * (int'(ptr) & (ring_size() - 1));
       w0 = 32'(int'(ptr) & (ring_size() - 1));
       w0[10:8] = jobs[i].opcode;
-      w0[15:12] = ERR_ILLEGAL;
+      w0[15:12] = CODE_ILLEGAL;
       w0[31] = !ptr[ring_log2];
       check_eq(wfec_tb_top.u_axi.read_word(base), w0, $sformatf("admission job %0d word 0", i));
       check_eq(wfec_tb_top.u_axi.read_word(base + 4), details[i], $sformatf(
                "admission job %0d check number", i));
+      check_eq(wfec_tb_top.u_axi.read_word(base + 12), 32'h0, $sformatf(
+               "admission job %0d word 3", i));
     end
     bus.write_ok(REG_CPL_HEAD, 32'(desc_tail));
-    check(jobs.size() < ring_size(), "admission jobs must fit the ring");
   endtask
 
 endclass

@@ -16,7 +16,7 @@ class wfec_tb_directed_firmware;
 
   task setup_rings(int unsigned log2, logic [31:0] irq_enable);
     ring_log2 = log2;
-    wfec_tb_top.u_axi.fill(CPL_BASE, CPL_BYTES * ring_size(), 8'h00);
+    wfec_tb_top.u_axi.fill(CPL_BASE, RECORD_BYTES * ring_size(), 8'h00);
     bus.write_ok(REG_CTRL, 32'h0);
     bus.write_ok(REG_DESC_BASE, DESC_BASE);
     bus.write_ok(REG_CPL_BASE, CPL_BASE);
@@ -33,7 +33,7 @@ class wfec_tb_directed_firmware;
       logic [2:0] opcode;
       logic [31:0] base;
       slot   = int'(desc_tail) & (ring_size() - 1);
-      base   = DESC_BASE + DESC_BYTES * slot;
+      base   = DESC_BASE + DESCRIPTOR_BYTES * slot;
       opcode = 3'd4 + 3'(rng.below(4));
       wfec_tb_top.u_axi.write_word(base, {28'(rng.next64()), 1'b0, opcode});
       for (int w = 1; w < 8; w++) wfec_tb_top.u_axi.write_word(base + 4 * w, 32'(rng.next64()));
@@ -61,10 +61,10 @@ class wfec_tb_directed_firmware;
     logic [31:0] base;
     logic [31:0] w0;
     slot = int'(ptr) & (ring_size() - 1);
-    base = CPL_BASE + CPL_BYTES * slot;
+    base = CPL_BASE + RECORD_BYTES * slot;
     w0 = 32'(slot);
     w0[10:8] = posted_opcode[int'(ptr)];
-    w0[15:12] = ERR_ILLEGAL;
+    w0[15:12] = CODE_ILLEGAL;
     w0[31] = !ptr[ring_log2];
     check_eq(wfec_tb_top.u_axi.read_word(base), w0, $sformatf("record %h word 0", ptr));
     check_eq(wfec_tb_top.u_axi.read_word(base + 4), 32'h1, $sformatf("record %h word 1", ptr));
@@ -81,7 +81,8 @@ class wfec_tb_directed_firmware;
     bus.write_ok(REG_CPL_HEAD, 32'(desc_tail));
   endtask
 
-  // o_irq is registered: the first level is seen one edge after the write, the second one edge later
+  // o_irq is registered, so the first level is seen one edge after the write and the second
+  // one edge later
   task expect_irq_step(bit first_level, bit second_level, string what);
     @(posedge i_clk);
     check_eq(i_irq, first_level, $sformatf("o_irq one cycle after %s", what));

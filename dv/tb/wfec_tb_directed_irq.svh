@@ -1,4 +1,5 @@
 class wfec_tb_directed_irq extends wfec_tb_directed_firmware;
+
   task test_irq();
     logic [PTR_W-1:0] tail;
     logic [6:0] met;
@@ -105,14 +106,14 @@ class wfec_tb_directed_irq extends wfec_tb_directed_firmware;
     for (int resp = 2; resp <= 3; resp++) begin
       setup_rings(2, 32'h2);
       bus.expect_reg(REG_STATUS, 32'h0, "STATUS before the failing record");
-      wfec_tb_top.u_axi.add_error(1'b1, CPL_BASE, CPL_BASE + CPL_BYTES * ring_size(), 2'(resp));
+      wfec_tb_top.u_axi.add_error(1'b1, CPL_BASE, CPL_BASE + RECORD_BYTES * ring_size(), 2'(resp));
       bus.write_ok(REG_CTRL, 32'h1);
       post_rejects(2);
       for (int i = 0; i < 20 * POLL_LIMIT && !i_irq; i++) @(posedge i_clk);
       check_eq(i_irq, 1'b1, "o_irq after a failed completion write");
       poll_bits(REG_STATUS, 32'h6, 32'h4, "halted and drained");
       bus.expect_reg(REG_IRQ_STATUS, 32'h2, "IRQ_STATUS fatal");
-      bus.expect_reg(REG_FATAL_INFO, {15'h0, 9'h0, 4'h0, FATAL_CPL_WRITE}, "FATAL_INFO");
+      bus.expect_reg(REG_FATAL_INFO, {15'h0, 9'h0, 4'h0, CAUSE_CPL_WRITE}, "FATAL_INFO");
       bus.expect_reg(REG_FATAL_ADDR, CPL_BASE, "FATAL_ADDR");
       bus.expect_reg(REG_CPL_TAIL, 32'h0, "CPL_TAIL after the failed write");
 

@@ -1,4 +1,5 @@
 class wfec_tb_directed_regs extends wfec_tb_directed_firmware;
+
   task test_regs();
     logic [APB_AW-1:0] unmapped[8] = '{
         12'h00C,
@@ -25,8 +26,28 @@ class wfec_tb_directed_regs extends wfec_tb_directed_firmware;
 
     wfec_tb_top.reset_engine(6, 1'b1);
 
+    // Every test addresses registers by their package names, so the package offsets are
+    // compared with the register table once here.
+    check_eq(REG_ID, 12'h000, "offset of ID");
+    check_eq(REG_STATUS, 12'h004, "offset of STATUS");
+    check_eq(REG_CTRL, 12'h008, "offset of CTRL");
+    check_eq(REG_DESC_BASE, 12'h010, "offset of DESC_BASE");
+    check_eq(REG_CPL_BASE, 12'h014, "offset of CPL_BASE");
+    check_eq(REG_RING_SIZE, 12'h018, "offset of RING_SIZE");
+    check_eq(REG_DESC_TAIL, 12'h020, "offset of DESC_TAIL");
+    check_eq(REG_DESC_HEAD, 12'h024, "offset of DESC_HEAD");
+    check_eq(REG_CPL_HEAD, 12'h028, "offset of CPL_HEAD");
+    check_eq(REG_CPL_TAIL, 12'h02C, "offset of CPL_TAIL");
+    check_eq(REG_IRQ_STATUS, 12'h030, "offset of IRQ_STATUS");
+    check_eq(REG_IRQ_ENABLE, 12'h034, "offset of IRQ_ENABLE");
+    check_eq(REG_WDOG_LIMIT, 12'h038, "offset of WDOG_LIMIT");
+    check_eq(REG_ABORT, 12'h03C, "offset of ABORT");
+    check_eq(REG_ERR_INJECT, 12'h040, "offset of ERR_INJECT");
+    check_eq(REG_FATAL_INFO, 12'h044, "offset of FATAL_INFO");
+    check_eq(REG_FATAL_ADDR, 12'h048, "offset of FATAL_ADDR");
+
     // reset values
-    bus.expect_reg(REG_ID, ID_VALUE, "ID");
+    bus.expect_reg(REG_ID, ID_RESET, "ID");
     bus.expect_reg(REG_STATUS, 32'h0, "STATUS");
     bus.expect_reg(REG_CTRL, 32'h0, "CTRL");
     bus.expect_reg(REG_DESC_BASE, 32'h0, "DESC_BASE");
@@ -143,6 +164,8 @@ class wfec_tb_directed_regs extends wfec_tb_directed_firmware;
     bus.write_ok(REG_ABORT, 32'h5);
     bus.expect_reg(REG_ABORT, 32'h0, "ABORT read");
     poll_bits(REG_IRQ_STATUS, 32'h7, 32'h4, "abort miss");
+    repeat (2) @(posedge i_clk);
+    check_eq(i_irq, 1'b0, "o_irq with an abort miss pending and every enable clear");
     bus.write_ok(REG_IRQ_STATUS, 32'h4);
     bus.expect_reg(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clearing the abort miss");
     check_eq(i_irq, 1'b0, "o_irq with every enable clear");
@@ -184,8 +207,10 @@ class wfec_tb_directed_regs extends wfec_tb_directed_firmware;
     bus.expect_reg(REG_CTRL, 32'h0, "CTRL after reset");
     bus.expect_reg(REG_RING_SIZE, 32'h8, "RING_SIZE after reset");
     bus.expect_reg(REG_DESC_BASE, 32'h0, "DESC_BASE after reset");
+    bus.expect_reg(REG_CPL_BASE, 32'h0, "CPL_BASE after reset");
     bus.expect_reg(REG_DESC_HEAD, 32'h0, "DESC_HEAD after reset");
     bus.expect_reg(REG_DESC_TAIL, 32'h0, "DESC_TAIL after reset");
+    bus.expect_reg(REG_CPL_HEAD, 32'h0, "CPL_HEAD after reset");
     bus.expect_reg(REG_CPL_TAIL, 32'h0, "CPL_TAIL after reset");
     bus.expect_reg(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset");
     bus.expect_reg(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after reset");

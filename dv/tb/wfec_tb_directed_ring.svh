@@ -1,8 +1,10 @@
 class wfec_tb_directed_ring extends wfec_tb_directed_firmware;
+
   task test_ring();
     logic [31:0] value;
     logic [PTR_W-1:0] head;
     logic [PTR_W-1:0] tail;
+    logic [PTR_W-1:0] withdrawn;
 
     setup_rings(2, 32'h0);
     bus.write_ok(REG_CTRL, 32'h1);
@@ -102,8 +104,12 @@ class wfec_tb_directed_ring extends wfec_tb_directed_firmware;
     // RING_SIZE clears every pointer and restarts the phase
     bus.write_ok(REG_CTRL, 32'h0);
     check(desc_tail != '0, "pointers should be away from zero here");
+    bus.expect_reg(REG_DESC_HEAD, 32'(desc_tail), "DESC_HEAD before RING_SIZE");
+    bus.expect_reg(REG_DESC_TAIL, 32'(desc_tail), "DESC_TAIL before RING_SIZE");
+    bus.expect_reg(REG_CPL_HEAD, 32'(desc_tail), "CPL_HEAD before RING_SIZE");
+    bus.expect_reg(REG_CPL_TAIL, 32'(desc_tail), "CPL_TAIL before RING_SIZE");
     ring_log2 = 1;
-    wfec_tb_top.u_axi.fill(CPL_BASE, CPL_BYTES * ring_size(), 8'h00);
+    wfec_tb_top.u_axi.fill(CPL_BASE, RECORD_BYTES * ring_size(), 8'h00);
     bus.write_ok(REG_RING_SIZE, 32'h1);
     desc_tail = '0;
     bus.expect_reg(REG_DESC_HEAD, 32'h0, "DESC_HEAD after RING_SIZE");
@@ -124,6 +130,23 @@ class wfec_tb_directed_ring extends wfec_tb_directed_firmware;
     run_rejects(256);
     run_rejects(100);
     bus.expect_reg(REG_CPL_TAIL, 32'd556 & 32'h1FF, "CPL_TAIL after 556 jobs");
+
+    // A doorbell taken back with fetching off is accepted, and its descriptor is never read.
+    // In the loop above the fetch is decided before the second write arrives, so that loop
+    // does not reach this case.
+    bus.write_ok(REG_CTRL, 32'h0);
+    withdrawn = desc_tail;
+    post_rejects(1);
+    bus.write_ok(REG_DESC_TAIL, 32'(withdrawn));
+    bus.expect_reg(REG_DESC_TAIL, 32'(withdrawn), "DESC_TAIL after a doorbell taken back");
+    bus.write_ok(REG_CTRL, 32'h1);
+    repeat (300) @(posedge i_clk);
+    bus.expect_reg(REG_DESC_HEAD, 32'(withdrawn), "DESC_HEAD after a doorbell taken back");
+    bus.expect_reg(REG_CPL_TAIL, 32'(withdrawn), "CPL_TAIL after a doorbell taken back");
+    bus.write_ok(REG_DESC_TAIL, 32'(desc_tail));
+    wait_cpl_tail(desc_tail, "job after its doorbell was taken back");
+    check_reject(withdrawn);
+    bus.write_ok(REG_CPL_HEAD, 32'(desc_tail));
   endtask
 
 endclass
