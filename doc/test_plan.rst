@@ -26,24 +26,32 @@ before the wall-clock limit.
 Every test is a method of a class declared inside its module, and the module's
 ``run`` task only picks the method by name.
 
-=============================  ================================================
-file                           contents
-=============================  ================================================
-``wfec_tb_top.sv``             clock, reset, DUT, test selection and verdict
-``wfec_tb_apb_if.sv``          APB signals and the access task
-``wfec_tb_apb_pkg.sv``         class ``wfec_tb_apb``, the one caller of the
-                               access task
-``wfec_tb_axi_mem.sv``         AXI4 memory model and its assertions
-``wfec_tb_runner.sv``          scenario tests
-``wfec_tb_directed.sv``        ``builtin_*`` tests other than the error tests
-``wfec_tb_err.sv``             error tests, their job catalogue and dispatcher
-``wfec_tb_err_firmware.svh``   firmware and record checks of the error tests
-``wfec_tb_err_faults.svh``     bus, admission, parity and fetch faults
-``wfec_tb_err_aborts.svh``     aborts and the ring of two
-``wfec_tb_err_halts.svh``      watchdog, drain limit and fatal halts
-``wfec_tb_pkg.sv``             status counters, checks, scenario reader,
-                               scoreboard
-=============================  ================================================
+=================================  ================================================
+file                               contents
+=================================  ================================================
+``wfec_tb_top.sv``                 clock, reset, DUT, test selection and verdict
+``wfec_tb_apb_if.sv``              APB signals and the access task
+``wfec_tb_apb_pkg.sv``             class ``wfec_tb_apb``, the one caller of the
+                                   access task
+``wfec_tb_axi_mem.sv``             AXI4 memory model and its assertions
+``wfec_tb_runner.sv``              scenario tests
+``wfec_tb_directed.sv``            ``builtin_*`` tests other than the error tests,
+                                   and their dispatcher
+``wfec_tb_directed_firmware.svh``  ring set-up, reject jobs and record checks of
+                                   the directed tests
+``wfec_tb_directed_regs.svh``      register map, access errors and reset
+``wfec_tb_directed_ring.svh``      ring pointers, full ring, doorbell withdrawal
+                                   and ``RING_SIZE``
+``wfec_tb_directed_irq.svh``       interrupts and the fatal halt
+``wfec_tb_directed_admit.svh``     admission checks
+``wfec_tb_err.sv``                 error tests, their job catalogue and dispatcher
+``wfec_tb_err_firmware.svh``       firmware and record checks of the error tests
+``wfec_tb_err_faults.svh``         bus, admission, parity and fetch faults
+``wfec_tb_err_aborts.svh``         aborts and the ring of two
+``wfec_tb_err_halts.svh``          watchdog, drain limit and fatal halts
+``wfec_tb_pkg.sv``                 status counters, checks, scenario reader,
+                                   scoreboard
+=================================  ================================================
 
 Verilator copies a module or interface task into every caller and turns each
 process into one C++ function, whereas a class method is compiled once. Tests
