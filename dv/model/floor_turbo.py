@@ -297,7 +297,7 @@ def sweep(points, seeds, index, crc_len, genie_limit, p0=P0, q=Q, e=E):
             line.append(f'  fixed point, {iterations:2d} iterations: '
                         f'{int(errors.any(axis=1).sum())} frame errors, '
                         f'{int(errors.sum())} bit errors, positions outside '
-                        f'the unprotected bits {outside}')
+                        f'the unprotected bits {[int(p) for p in outside]}')
         ys, y1, y2 = split_float(llr)
         reference = float_turbo_decode(ys, y1, y2, K, p0, list(q), 8) != bits
         circular = circular_turbo_decode(ys, y1, y2, K, p0, q, 8) != bits
@@ -308,9 +308,12 @@ def sweep(points, seeds, index, crc_len, genie_limit, p0=P0, q=Q, e=E):
                  reference),
                 ('circular log-MAP, float LLRs', circular),
                 ('circular log-MAP, quantized LLRs', circular_q)):
+            both = errors.any(axis=1) & wrong[8].any(axis=1)
             line.append(f'  {name}, 8 iterations: '
-                        f'{int(errors.any(axis=1).sum())} frame errors, '
-                        f'{int(errors.sum())} bit errors')
+                        f'{int(errors.any(axis=1).sum())} frame errors '
+                        f'({int(both.sum())} of them also fixed-point frame '
+                        f'errors at 8 iterations), {int(errors.sum())} bit '
+                        'errors')
 
         # exact decisions on the unprotected bits with the rest given
         genie = [0, 0, 0, 0]
