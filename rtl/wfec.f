@@ -6,9 +6,10 @@ rtl/wfec_fifo.sv
 rtl/wfec_fifo_ram.sv
 rtl/wfec_out_client.sv
 rtl/wfec_dma_split.sv
+rtl/wfec_dma_fifo.sv
 rtl/wfec_dma_rdc.sv
 rtl/wfec_dma_wrc.sv
-rtl/wfec_dma_arb.sv
+rtl/wfec_dma_addr.sv
 rtl/wfec_dma_rd.sv
 rtl/wfec_dma_wr.sv
 rtl/wfec_dma.sv

@@ -232,6 +232,7 @@ module wfec_ctrl_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_beat_valid |-> unfilled_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_desc_beat_valid |-> i_desc_beat.last == last_beat);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_beat_valid |-> !i_desc_beat.parity);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= SLOTS);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unfilled_r <= count_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue |-> 32'(count_r) < SLOTS);

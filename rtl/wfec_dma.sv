@@ -111,7 +111,7 @@ module wfec_dma
     output logic     [       1:0] o_hwr_resp,
     input  logic                  i_hwr_flush,
 
-    // parity injection into the read buffers
+    // parity injection into the read buffers or the output and harq write buffers
     input  ram_group_e i_inject_group,
     output logic       o_inject_taken
 );
@@ -126,6 +126,14 @@ module wfec_dma
   localparam int unsigned HWR_DEPTH = 16;
 
   logic ready_r;
+  logic rd_inject_taken;
+  logic wr_inject_taken;
+  logic cpl_err;
+  logic cpl_parity;
+  logic out_err;
+  logic out_parity;
+  logic hwr_err;
+  logic hwr_parity;
 
   // ready after reset
   always_ff @(posedge i_clk) begin
@@ -185,7 +193,7 @@ module wfec_dma
       .o_hrd_resp       (o_hrd_resp),
       .i_hrd_flush      (i_hrd_flush),
       .i_inject         (i_inject_group == GRP_DMA),
-      .o_inject_taken   (o_inject_taken)
+      .o_inject_taken   (rd_inject_taken)
   );
 
   wfec_dma_wr #(
@@ -221,8 +229,9 @@ module wfec_dma
       .i_cpl_beat      (i_cpl_beat),
       .o_cpl_beat_ready(o_cpl_beat_ready),
       .o_cpl_done      (o_cpl_done),
-      .o_cpl_err       (o_cpl_err),
+      .o_cpl_err       (cpl_err),
       .o_cpl_resp      (o_cpl_resp),
+      .o_cpl_parity    (cpl_parity),
       .i_cpl_flush     (i_cpl_flush),
       .i_out_req_valid (i_out_req_valid),
       .i_out_req       (i_out_req),
@@ -231,8 +240,9 @@ module wfec_dma
       .i_out_beat      (i_out_beat),
       .o_out_beat_ready(o_out_beat_ready),
       .o_out_done      (o_out_done),
-      .o_out_err       (o_out_err),
+      .o_out_err       (out_err),
       .o_out_resp      (o_out_resp),
+      .o_out_parity    (out_parity),
       .i_out_flush     (i_out_flush),
       .i_hwr_req_valid (i_hwr_req_valid),
       .i_hwr_req       (i_hwr_req),
@@ -241,10 +251,22 @@ module wfec_dma
       .i_hwr_beat      (i_hwr_beat),
       .o_hwr_beat_ready(o_hwr_beat_ready),
       .o_hwr_done      (o_hwr_done),
-      .o_hwr_err       (o_hwr_err),
+      .o_hwr_err       (hwr_err),
       .o_hwr_resp      (o_hwr_resp),
-      .i_hwr_flush     (i_hwr_flush)
+      .o_hwr_parity    (hwr_parity),
+      .i_hwr_flush     (i_hwr_flush),
+      .i_inject        (i_inject_group == GRP_DMA_WR),
+      .o_inject_taken  (wr_inject_taken)
   );
+
+  assign o_inject_taken = rd_inject_taken || wr_inject_taken;
+
+  // A completion record that fails its parity check halts the engine like a failed record
+  // write. The output and harq write clients have no parity input yet, so they see the
+  // error without an error response.
+  assign o_cpl_err = cpl_err || cpl_parity;
+  assign o_out_err = out_err || out_parity;
+  assign o_hwr_err = hwr_err || hwr_parity;
 
 `ifndef SYNTHESIS
   // readies high whenever out of reset

@@ -63,19 +63,11 @@ module wfec_dma_rd
 );
 
   localparam int unsigned LEN_W = $clog2(AXI_MAX_BEATS);
-  localparam int unsigned BEAT_LSB = $clog2(AXI_SW);
-  localparam int unsigned PAGE_BYTES = 4096;
-  localparam int unsigned PAGE_W = $clog2(PAGE_BYTES);
   localparam int unsigned CLIENTS = 3;
   localparam int unsigned CLI_W = $clog2(CLIENTS);
   localparam int unsigned RD_DESC = 0;
   localparam int unsigned RD_LOAD = 1;
   localparam int unsigned RD_HRD = 2;
-
-  localparam logic [2:0] SIZE_8 = 3'd3;
-  localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam logic [3:0] CACHE_MOD = 4'b0010;
-  localparam logic [2:0] PROT_NS = 3'b010;
 
   typedef struct packed {
     logic [CLI_W-1:0] client;
@@ -90,8 +82,6 @@ module wfec_dma_rd
   logic [CLIENTS-1:0][LEN_W-1:0] burst_len;
   logic [CLI_W-1:0] grant;
   logic ar_take;
-  logic ar_valid;
-  logic [LEN_W-1:0] ar_len;
 
   logic r_valid_r;
   logic [AXI_DW-1:0] r_data_r;
@@ -194,10 +184,10 @@ module wfec_dma_rd
   assign o_inject_taken = load_inject_taken || hrd_inject_taken;
 
   // address channel, round robin over descriptor, load and harq read
-  wfec_dma_arb #(
+  wfec_dma_addr #(
       .CLIENTS(CLIENTS),
       .LEN_W  (LEN_W)
-  ) u_arb (
+  ) u_addr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(burst_valid),
@@ -207,20 +197,17 @@ module wfec_dma_rd
       .o_take (take),
       .o_issue(ar_take),
       .o_grant(grant),
-      .o_valid(ar_valid),
+      .o_id   (o_arid),
       .o_addr (o_araddr),
-      .o_len  (ar_len),
+      .o_len  (o_arlen),
+      .o_size (o_arsize),
+      .o_burst(o_arburst),
+      .o_lock (o_arlock),
+      .o_cache(o_arcache),
+      .o_prot (o_arprot),
+      .o_valid(o_arvalid),
       .i_ready(i_arready)
   );
-
-  assign o_arid = '0;
-  assign o_arlen = 8'(ar_len);
-  assign o_arvalid = ar_valid;
-  assign o_arsize = SIZE_8;
-  assign o_arburst = BURST_INCR;
-  assign o_arlock = 1'b0;
-  assign o_arcache = CACHE_MOD;
-  assign o_arprot = PROT_NS;
 
   // issued reads in order, one entry per outstanding burst
   wfec_fifo #(
@@ -269,10 +256,11 @@ module wfec_dma_rd
 
   // descriptor beats go straight out, the fetch only asks when it has room
   assign o_desc_beat_valid = rx_valid[RD_DESC];
-  assign o_desc_beat.data  = r_data_r;
-  assign o_desc_beat.last  = rx_last;
-  assign o_desc_beat.err   = r_resp_r[1];
-  assign o_desc_beat.resp  = r_resp_r;
+  assign o_desc_beat.data = r_data_r;
+  assign o_desc_beat.last = rx_last;
+  assign o_desc_beat.err = r_resp_r[1];
+  assign o_desc_beat.parity = 1'b0;
+  assign o_desc_beat.resp = r_resp_r;
 
 `ifndef SYNTHESIS
   localparam int unsigned OPEN_W = 4;
@@ -291,13 +279,6 @@ module wfec_dma_rd
   // outstanding limits
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sva_open) <= AXI_MAX_RD);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rq_count) >= 32'(sva_open));
-
-  // no burst crosses a 128-byte, and so no 4 KB, boundary
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_arvalid |-> 32'(o_araddr[BEAT_LSB+:LEN_W]) + 32'(o_arlen) < AXI_MAX_BEATS);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_arvalid |->
-                   32'(o_araddr[PAGE_W-1:0]) + AXI_SW * (32'(o_arlen) + 1) <= PAGE_BYTES);
 
   // responses match what was issued
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_r |-> !rq_empty);

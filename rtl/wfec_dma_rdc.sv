@@ -124,10 +124,11 @@ module wfec_dma_rdc
 
   assign o_inject_taken = i_inject && push;
 
-  // deliver, a parity error is an error beat with the response it was stored with
+  // deliver, an error response came first and hides a parity error on the same word
   assign o_beat_valid = !data_empty && !flushing_r;
   assign o_beat.last = beat_tag[2];
   assign o_beat.err = beat_tag[1] || beat_parity;
+  assign o_beat.parity = beat_parity && !beat_tag[1];
   assign o_beat.resp = beat_tag[1:0];
   assign pop = o_beat_valid && i_beat_ready;
 
@@ -149,12 +150,10 @@ module wfec_dma_rdc
     if (pop) credit_nxt = credit_nxt - CW'(1);
     if (i_rx_end) bursts_nxt = bursts_nxt - BURSTS_W'(1);
 
+    // parity errors reach the client on the beat only
     if (i_rx_valid && i_rx_resp[1] && !err_r) begin
       err_nxt  = 1'b1;
       resp_nxt = i_rx_resp;
-    end else if (pop && beat_parity && !err_r) begin
-      err_nxt  = 1'b1;
-      resp_nxt = beat_tag[1:0];
     end
 
     if (accept) begin

@@ -39,6 +39,7 @@ module wfec_dma_wr
     output logic                  o_cpl_done,
     output logic                  o_cpl_err,
     output logic     [       1:0] o_cpl_resp,
+    output logic                  o_cpl_parity,
     input  logic                  i_cpl_flush,
 
     // output write stream
@@ -51,6 +52,7 @@ module wfec_dma_wr
     output logic                  o_out_done,
     output logic                  o_out_err,
     output logic     [       1:0] o_out_resp,
+    output logic                  o_out_parity,
     input  logic                  i_out_flush,
 
     // harq write stream
@@ -63,23 +65,20 @@ module wfec_dma_wr
     output logic                  o_hwr_done,
     output logic                  o_hwr_err,
     output logic     [       1:0] o_hwr_resp,
-    input  logic                  i_hwr_flush
+    output logic                  o_hwr_parity,
+    input  logic                  i_hwr_flush,
+
+    // parity injection into the output and harq write buffers
+    input  logic i_inject,
+    output logic o_inject_taken
 );
 
   localparam int unsigned LEN_W = $clog2(AXI_MAX_BEATS);
-  localparam int unsigned BEAT_LSB = $clog2(AXI_SW);
-  localparam int unsigned PAGE_BYTES = 4096;
-  localparam int unsigned PAGE_W = $clog2(PAGE_BYTES);
   localparam int unsigned CLIENTS = 3;
   localparam int unsigned CLI_W = $clog2(CLIENTS);
   localparam int unsigned WR_CPL = 0;
   localparam int unsigned WR_OUT = 1;
   localparam int unsigned WR_HWR = 2;
-
-  localparam logic [2:0] SIZE_8 = 3'd3;
-  localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam logic [3:0] CACHE_MOD = 4'b0010;
-  localparam logic [2:0] PROT_NS = 3'b010;
 
   typedef struct packed {
     logic [CLI_W-1:0]  client;
@@ -95,10 +94,10 @@ module wfec_dma_wr
   logic [CLIENTS-1:0][LEN_W-1:0] burst_len;
   logic [AXI_SW-1:0] burst_strb[CLIENTS];
   logic [AXI_DW-1:0] data[CLIENTS];
+  logic [CLIENTS-1:0] drop;
+  logic [CLIENTS-1:0] inject_taken;
   logic [CLI_W-1:0] grant;
   logic aw_take;
-  logic aw_valid;
-  logic [LEN_W-1:0] aw_len;
 
   wr_route_t wq_head;
   logic wq_empty;
@@ -123,88 +122,103 @@ module wfec_dma_wr
       .DEPTH(CPL_DEPTH),
       .LEN_W(LEN_W)
   ) u_cpl (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req_valid  (i_cpl_req_valid),
-      .i_req        (i_cpl_req),
-      .o_req_ready  (o_cpl_req_ready),
-      .i_beat_valid (i_cpl_beat_valid),
-      .i_beat       (i_cpl_beat),
-      .o_beat_ready (o_cpl_beat_ready),
-      .o_done       (o_cpl_done),
-      .o_err        (o_cpl_err),
-      .o_resp       (o_cpl_resp),
-      .i_flush      (i_cpl_flush),
-      .o_burst_valid(burst_valid[WR_CPL]),
-      .o_burst_addr (burst_addr[WR_CPL]),
-      .o_burst_len  (burst_len[WR_CPL]),
-      .o_burst_strb (burst_strb[WR_CPL]),
-      .i_burst_take (take[WR_CPL]),
-      .i_data_pop   (pop[WR_CPL]),
-      .o_data       (data[WR_CPL]),
-      .i_resp_valid (resp_valid[WR_CPL]),
-      .i_resp       (i_bresp)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (i_cpl_req_valid),
+      .i_req         (i_cpl_req),
+      .o_req_ready   (o_cpl_req_ready),
+      .i_beat_valid  (i_cpl_beat_valid),
+      .i_beat        (i_cpl_beat),
+      .o_beat_ready  (o_cpl_beat_ready),
+      .o_done        (o_cpl_done),
+      .o_err         (o_cpl_err),
+      .o_resp        (o_cpl_resp),
+      .o_parity      (o_cpl_parity),
+      .i_flush       (i_cpl_flush),
+      .i_inject      (1'b0),
+      .o_inject_taken(inject_taken[WR_CPL]),
+      .o_burst_valid (burst_valid[WR_CPL]),
+      .o_burst_addr  (burst_addr[WR_CPL]),
+      .o_burst_len   (burst_len[WR_CPL]),
+      .o_burst_strb  (burst_strb[WR_CPL]),
+      .i_burst_take  (take[WR_CPL]),
+      .i_data_pop    (pop[WR_CPL]),
+      .o_data        (data[WR_CPL]),
+      .o_data_drop   (drop[WR_CPL]),
+      .i_resp_valid  (resp_valid[WR_CPL]),
+      .i_resp        (i_bresp)
   );
 
   wfec_dma_wrc #(
       .DEPTH(OUT_DEPTH),
       .LEN_W(LEN_W)
   ) u_out (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req_valid  (i_out_req_valid),
-      .i_req        (i_out_req),
-      .o_req_ready  (o_out_req_ready),
-      .i_beat_valid (i_out_beat_valid),
-      .i_beat       (i_out_beat),
-      .o_beat_ready (o_out_beat_ready),
-      .o_done       (o_out_done),
-      .o_err        (o_out_err),
-      .o_resp       (o_out_resp),
-      .i_flush      (i_out_flush),
-      .o_burst_valid(burst_valid[WR_OUT]),
-      .o_burst_addr (burst_addr[WR_OUT]),
-      .o_burst_len  (burst_len[WR_OUT]),
-      .o_burst_strb (burst_strb[WR_OUT]),
-      .i_burst_take (take[WR_OUT]),
-      .i_data_pop   (pop[WR_OUT]),
-      .o_data       (data[WR_OUT]),
-      .i_resp_valid (resp_valid[WR_OUT]),
-      .i_resp       (i_bresp)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (i_out_req_valid),
+      .i_req         (i_out_req),
+      .o_req_ready   (o_out_req_ready),
+      .i_beat_valid  (i_out_beat_valid),
+      .i_beat        (i_out_beat),
+      .o_beat_ready  (o_out_beat_ready),
+      .o_done        (o_out_done),
+      .o_err         (o_out_err),
+      .o_resp        (o_out_resp),
+      .o_parity      (o_out_parity),
+      .i_flush       (i_out_flush),
+      .i_inject      (i_inject),
+      .o_inject_taken(inject_taken[WR_OUT]),
+      .o_burst_valid (burst_valid[WR_OUT]),
+      .o_burst_addr  (burst_addr[WR_OUT]),
+      .o_burst_len   (burst_len[WR_OUT]),
+      .o_burst_strb  (burst_strb[WR_OUT]),
+      .i_burst_take  (take[WR_OUT]),
+      .i_data_pop    (pop[WR_OUT]),
+      .o_data        (data[WR_OUT]),
+      .o_data_drop   (drop[WR_OUT]),
+      .i_resp_valid  (resp_valid[WR_OUT]),
+      .i_resp        (i_bresp)
   );
 
   wfec_dma_wrc #(
       .DEPTH(HWR_DEPTH),
       .LEN_W(LEN_W)
   ) u_hwr (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req_valid  (i_hwr_req_valid),
-      .i_req        (i_hwr_req),
-      .o_req_ready  (o_hwr_req_ready),
-      .i_beat_valid (i_hwr_beat_valid),
-      .i_beat       (i_hwr_beat),
-      .o_beat_ready (o_hwr_beat_ready),
-      .o_done       (o_hwr_done),
-      .o_err        (o_hwr_err),
-      .o_resp       (o_hwr_resp),
-      .i_flush      (i_hwr_flush),
-      .o_burst_valid(burst_valid[WR_HWR]),
-      .o_burst_addr (burst_addr[WR_HWR]),
-      .o_burst_len  (burst_len[WR_HWR]),
-      .o_burst_strb (burst_strb[WR_HWR]),
-      .i_burst_take (take[WR_HWR]),
-      .i_data_pop   (pop[WR_HWR]),
-      .o_data       (data[WR_HWR]),
-      .i_resp_valid (resp_valid[WR_HWR]),
-      .i_resp       (i_bresp)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (i_hwr_req_valid),
+      .i_req         (i_hwr_req),
+      .o_req_ready   (o_hwr_req_ready),
+      .i_beat_valid  (i_hwr_beat_valid),
+      .i_beat        (i_hwr_beat),
+      .o_beat_ready  (o_hwr_beat_ready),
+      .o_done        (o_hwr_done),
+      .o_err         (o_hwr_err),
+      .o_resp        (o_hwr_resp),
+      .o_parity      (o_hwr_parity),
+      .i_flush       (i_hwr_flush),
+      .i_inject      (i_inject),
+      .o_inject_taken(inject_taken[WR_HWR]),
+      .o_burst_valid (burst_valid[WR_HWR]),
+      .o_burst_addr  (burst_addr[WR_HWR]),
+      .o_burst_len   (burst_len[WR_HWR]),
+      .o_burst_strb  (burst_strb[WR_HWR]),
+      .i_burst_take  (take[WR_HWR]),
+      .i_data_pop    (pop[WR_HWR]),
+      .o_data        (data[WR_HWR]),
+      .o_data_drop   (drop[WR_HWR]),
+      .i_resp_valid  (resp_valid[WR_HWR]),
+      .i_resp        (i_bresp)
   );
 
+  // only the output and harq buffers can be armed, so a completion record is never hit
+  assign o_inject_taken = inject_taken != '0;
+
   // address channel, round robin over completion, output and harq write
-  wfec_dma_arb #(
+  wfec_dma_addr #(
       .CLIENTS(CLIENTS),
       .LEN_W  (LEN_W)
-  ) u_arb (
+  ) u_addr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(burst_valid),
@@ -214,20 +228,17 @@ module wfec_dma_wr
       .o_take (take),
       .o_issue(aw_take),
       .o_grant(grant),
-      .o_valid(aw_valid),
+      .o_id   (o_awid),
       .o_addr (o_awaddr),
-      .o_len  (aw_len),
+      .o_len  (o_awlen),
+      .o_size (o_awsize),
+      .o_burst(o_awburst),
+      .o_lock (o_awlock),
+      .o_cache(o_awcache),
+      .o_prot (o_awprot),
+      .o_valid(o_awvalid),
       .i_ready(i_awready)
   );
-
-  assign o_awid = '0;
-  assign o_awlen = 8'(aw_len);
-  assign o_awvalid = aw_valid;
-  assign o_awsize = SIZE_8;
-  assign o_awburst = BURST_INCR;
-  assign o_awlock = 1'b0;
-  assign o_awcache = CACHE_MOD;
-  assign o_awprot = PROT_NS;
 
   // write data order, popped by the last beat of each burst
   wfec_fifo #(
@@ -290,7 +301,7 @@ module wfec_dma_wr
   always_ff @(posedge i_clk) begin
     if (w_load) begin
       w_data_r <= data[wq_head.client];
-      w_strb_r <= w_end ? wq_head.strb : '1;
+      w_strb_r <= drop[wq_head.client] ? '0 : w_end ? wq_head.strb : '1;
       w_last_r <= w_end;
     end
   end
@@ -334,12 +345,9 @@ module wfec_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sva_open) <= AXI_MAX_WR);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_count <= bq_count);
 
-  // no burst crosses a 128-byte, and so no 4 KB, boundary
+  // a word with bad parity never reaches memory
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_awvalid |-> 32'(o_awaddr[BEAT_LSB+:LEN_W]) + 32'(o_awlen) < AXI_MAX_BEATS);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_awvalid |->
-                   32'(o_awaddr[PAGE_W-1:0]) + AXI_SW * (32'(o_awlen) + 1) <= PAGE_BYTES);
+                   w_load && drop[wq_head.client] |=> o_wvalid && o_wstrb == '0);
 
   // responses match what was issued
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> !bq_empty);

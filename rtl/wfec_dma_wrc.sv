@@ -17,7 +17,10 @@ module wfec_dma_wrc
     output logic                  o_done,
     output logic                  o_err,
     output logic     [       1:0] o_resp,
+    output logic                  o_parity,
     input  logic                  i_flush,
+    input  logic                  i_inject,
+    output logic                  o_inject_taken,
 
     // burst issue
     output logic              o_burst_valid,
@@ -29,6 +32,7 @@ module wfec_dma_wrc
     // write data and response
     input  logic              i_data_pop,
     output logic [AXI_DW-1:0] o_data,
+    output logic              o_data_drop,
     input  logic              i_resp_valid,
     input  logic [       1:0] i_resp
 );
@@ -37,6 +41,7 @@ module wfec_dma_wrc
   localparam int unsigned BEAT_W = BYTES_W - BEAT_LSB + 1;
   localparam int unsigned CW = $clog2(DEPTH + 1);
   localparam int unsigned BURSTS_W = $clog2(AXI_MAX_WR + 1);
+  localparam int unsigned PARITY_UNIT_W = 32;
 
   logic active_r, active_nxt;
   logic flushing_r, flushing_nxt;
@@ -46,6 +51,7 @@ module wfec_dma_wrc
   logic [BEAT_LSB-1:0] tail_r, tail_nxt;
   logic err_r, err_nxt;
   logic [1:0] resp_r, resp_nxt;
+  logic parity_r, parity_nxt;
   logic done_r, done_nxt;
 
   logic accept;
@@ -55,6 +61,7 @@ module wfec_dma_wrc
   logic split_busy;
   logic split_final;
   logic fifo_empty;
+  logic fifo_rerr;
   logic fifo_full;
   logic [CW-1:0] fifo_count;
   logic [BEAT_W-1:0] req_beats;
@@ -85,21 +92,29 @@ module wfec_dma_wrc
   assign o_beat_ready = active_r && !flushing_r && accept_left_r != '0 && !fifo_full;
   assign push = i_beat_valid && o_beat_ready;
 
-  wfec_fifo #(
-      .WIDTH(AXI_DW),
-      .DEPTH(DEPTH)
+  wfec_dma_fifo #(
+      .WIDTH (AXI_DW),
+      .DEPTH (DEPTH),
+      .UNIT_W(PARITY_UNIT_W)
   ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(clear),
-      .i_push (push),
-      .i_wdata(i_beat),
-      .i_pop  (i_data_pop),
-      .o_rdata(o_data),
-      .o_empty(fifo_empty),
-      .o_full (fifo_full),
-      .o_count(fifo_count)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (clear),
+      .i_push  (push),
+      .i_wdata (i_beat),
+      .i_inject(i_inject),
+      .i_pop   (i_data_pop),
+      .o_rdata (o_data),
+      .o_rerr  (fifo_rerr),
+      .o_empty (fifo_empty),
+      .o_full  (fifo_full),
+      .o_count (fifo_count)
   );
+
+  assign o_inject_taken = i_inject && push;
+
+  // from a word with bad parity to the end of the request every beat goes out without strobes
+  assign o_data_drop = fifo_rerr || parity_r;
 
   // a burst goes out only once all its beats are buffered
   assign o_burst_valid = split_busy && !flushing_r && (32'(unclaimed_r) > 32'(o_burst_len));
@@ -119,6 +134,7 @@ module wfec_dma_wrc
     tail_nxt = tail_r;
     err_nxt = err_r;
     resp_nxt = resp_r;
+    parity_nxt = parity_r;
     done_nxt = 1'b0;
     clear = 1'b0;
 
@@ -136,6 +152,7 @@ module wfec_dma_wrc
       err_nxt  = 1'b1;
       resp_nxt = i_resp;
     end
+    if (i_data_pop && fifo_rerr) parity_nxt = 1'b1;
 
     if (accept) begin
       active_nxt = 1'b1;
@@ -143,6 +160,7 @@ module wfec_dma_wrc
       tail_nxt = i_req.bytes[BEAT_LSB-1:0];
       err_nxt = 1'b0;
       resp_nxt = 2'b00;
+      parity_nxt = 1'b0;
     end
 
     if (flush) flushing_nxt = 1'b1;
@@ -175,6 +193,7 @@ module wfec_dma_wrc
       tail_r <= '0;
       err_r <= 1'b0;
       resp_r <= 2'b00;
+      parity_r <= 1'b0;
       done_r <= 1'b0;
     end else begin
       active_r <= active_nxt;
@@ -185,17 +204,20 @@ module wfec_dma_wrc
       tail_r <= tail_nxt;
       err_r <= err_nxt;
       resp_r <= resp_nxt;
+      parity_r <= parity_nxt;
       done_r <= done_nxt;
     end
   end
 
   assign o_done = done_r;
-  assign o_err  = err_r;
-  assign o_resp = resp_r;
+  assign o_err    = err_r;
+  assign o_resp   = resp_r;
+  assign o_parity = parity_r;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unclaimed_r <= fifo_count);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_pop |-> !fifo_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_pop && fifo_rerr |=> parity_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resp_valid |-> bursts_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_burst_take |-> 32'(bursts_r) < AXI_MAX_WR);

@@ -140,7 +140,8 @@ package wfec_pkg;
     GRP_BOUNDARY = 4'd5,
     GRP_HARD     = 4'd6,
     GRP_SURVIVOR = 4'd7,
-    GRP_DMA      = 4'd8
+    GRP_DMA      = 4'd8,
+    GRP_DMA_WR   = 4'd9
   } ram_group_e;
 
   // error detail for bus errors
@@ -238,18 +239,14 @@ package wfec_pkg;
     logic [BYTES_W-1:0] bytes;
   } dma_req_t;
 
+  // err marks a word that must not be used, parity says that a read buffer found it corrupt
   typedef struct packed {
     logic [AXI_DW-1:0] data;
     logic last;
     logic err;
+    logic parity;
     logic [1:0] resp;
   } dma_rd_beat_t;
-
-  // a read buffer marks a word read with bad parity as an error with an OKAY or EXOKAY
-  // response, which no AXI error response can be
-  function automatic logic dma_parity_err(input logic err, input logic resp_error_bit);
-    return err && !resp_error_bit;
-  endfunction
 
   // turbo step passed into the SISO with its write-back tag
   typedef struct packed {

@@ -96,8 +96,6 @@ module wfec_ratedm
   logic [AXI_DW-1:0] src_data;
   logic src_err;
   logic src_parity;
-  logic load_parity;
-  logic hrd_parity;
   logic [SLOTS-1:0][LLR_W-1:0] src_value;
 
   // encoder bits
@@ -213,16 +211,13 @@ module wfec_ratedm
     if (harq_pass_r) begin
       src_data   = i_hrd_beat.data;
       src_err    = i_hrd_beat.err;
-      src_parity = dma_parity_err(i_hrd_beat.err, i_hrd_beat.resp[1]);
+      src_parity = i_hrd_beat.parity;
     end else begin
       src_data   = i_load_beat.data;
       src_err    = i_load_beat.err;
-      src_parity = dma_parity_err(i_load_beat.err, i_load_beat.resp[1]);
+      src_parity = i_load_beat.parity;
     end
   end
-
-  assign load_parity = dma_parity_err(i_load_err, i_load_resp[1]);
-  assign hrd_parity  = dma_parity_err(i_hrd_err, i_hrd_resp[1]);
 
   // a stored -32 is read as -31, as for a received llr
   always_comb begin
@@ -348,25 +343,15 @@ module wfec_ratedm
     err_detail_nxt = err_detail_r;
     done_nxt       = 1'b0;
 
-    if (i_load_done) begin
-      if (load_parity && err_r == ERR_NONE) begin
-        err_nxt        = ERR_PARITY;
-        err_detail_nxt = 8'(GRP_DMA);
-      end else if (i_load_err && !load_parity &&
-                   (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_LOAD)) begin
-        err_nxt        = ERR_BUS;
-        err_detail_nxt = {2'b00, i_load_resp, CLI_LOAD};
-      end
+    if (i_load_done && i_load_err &&
+        (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_LOAD)) begin
+      err_nxt        = ERR_BUS;
+      err_detail_nxt = {2'b00, i_load_resp, CLI_LOAD};
     end
-    if (i_hrd_done) begin
-      if (hrd_parity && err_r == ERR_NONE) begin
-        err_nxt        = ERR_PARITY;
-        err_detail_nxt = 8'(GRP_DMA);
-      end else if (i_hrd_err && !hrd_parity &&
-                   (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_HARQ_RD)) begin
-        err_nxt        = ERR_BUS;
-        err_detail_nxt = {2'b00, i_hrd_resp, CLI_HARQ_RD};
-      end
+    if (i_hrd_done && i_hrd_err &&
+        (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_HARQ_RD)) begin
+      err_nxt        = ERR_BUS;
+      err_detail_nxt = {2'b00, i_hrd_resp, CLI_HARQ_RD};
     end
 
     case (state_r)

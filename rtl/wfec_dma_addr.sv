@@ -1,4 +1,4 @@
-module wfec_dma_arb
+module wfec_dma_addr
   import wfec_pkg::*;
 #(
     parameter int unsigned CLIENTS = 3,
@@ -17,12 +17,23 @@ module wfec_dma_arb
     output logic                           o_issue,
     output logic [  CLI_W-1:0]             o_grant,
 
-    // address channel
-    output logic              o_valid,
-    output logic [AXI_AW-1:0] o_addr,
-    output logic [ LEN_W-1:0] o_len,
-    input  logic              i_ready
+    // axi address channel, read or write
+    output logic [AXI_IDW-1:0] o_id,
+    output logic [ AXI_AW-1:0] o_addr,
+    output logic [        7:0] o_len,
+    output logic [        2:0] o_size,
+    output logic [        1:0] o_burst,
+    output logic               o_lock,
+    output logic [        3:0] o_cache,
+    output logic [        2:0] o_prot,
+    output logic               o_valid,
+    input  logic               i_ready
 );
+
+  localparam logic [2:0] SIZE_8 = 3'd3;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [3:0] CACHE_MOD = 4'b0010;
+  localparam logic [2:0] PROT_NS = 3'b010;
 
   logic valid_r;
   logic [CLI_W-1:0] last_r;
@@ -72,16 +83,33 @@ module wfec_dma_arb
     end
   end
 
-  assign o_valid = valid_r;
+  // incrementing 8-byte bursts, modifiable, non-secure data
+  assign o_id    = '0;
   assign o_addr  = addr_r;
-  assign o_len   = len_r;
+  assign o_len   = 8'(len_r);
+  assign o_size  = SIZE_8;
+  assign o_burst = BURST_INCR;
+  assign o_lock  = 1'b0;
+  assign o_cache = CACHE_MOD;
+  assign o_prot  = PROT_NS;
+  assign o_valid = valid_r;
 
 `ifndef SYNTHESIS
+  localparam int unsigned BEAT_LSB = $clog2(AXI_SW);
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned PAGE_W = $clog2(PAGE_BYTES);
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue |-> i_valid[o_grant]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_valid && !i_ready |=> o_valid && $stable(
       {o_addr, o_len}
   ));
+
+  // no burst crosses a 128-byte, and so no 4 KB, boundary
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid |-> 32'(o_addr[BEAT_LSB+:LEN_W]) + 32'(o_len) < AXI_MAX_BEATS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid |-> 32'(o_addr[PAGE_W-1:0]) + AXI_SW * (32'(o_len) + 1) <= PAGE_BYTES);
 `endif
 
 endmodule
