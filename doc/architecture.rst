@@ -63,6 +63,8 @@ unit               contents
 ``wfec_ram_sp``,   RAM wrappers with one parity bit and one error flag per
 ``wfec_ram_2p``    write unit, built on the shared ``wfec_ram_tile``
 ``wfec_fifo``      flop FIFO
+``wfec_dma_fifo``  flop FIFO with one parity bit per 32 bits, for the DMA
+                   write buffers
 ``wfec_fifo_ram``  FIFO on ``wfec_ram_2p`` with a four-word prefetch queue
 =================  ============================================================
 
@@ -206,9 +208,9 @@ HARQ read buffer            wfec_dma         2,176        below 4,096 bits
 DMA
 ---
 
-Each side of ``wfec_dma`` serves three clients through one ``wfec_dma_arb``,
-which picks a client round robin and holds the address channel until it is
-accepted. ``wfec_dma_split`` cuts each client request into bursts that end at
+Each side of ``wfec_dma`` serves three clients through one ``wfec_dma_addr``,
+which picks a client round robin, drives the AXI address channel with the fixed
+burst attributes and holds it until it is accepted. ``wfec_dma_split`` cuts each client request into bursts that end at
 128-byte boundaries. The read side routes returning beats by a queue of
 ``AXI_MAX_RD`` issued bursts. The write side keeps the order of its data and
 of its responses in two queues of ``AXI_MAX_WR`` bursts.
@@ -222,9 +224,9 @@ client      beats      buffer
 ==========  =========  ===========================================
 load        64         ``wfec_fifo_ram``, four 64x22 macros
 HARQ read   32         ``wfec_fifo_ram``, flops
-completion  2          ``wfec_fifo``
-output      16         ``wfec_fifo``
-HARQ write  16         ``wfec_fifo``
+completion  2          ``wfec_dma_fifo``, flops
+output      16         ``wfec_dma_fifo``, flops
+HARQ write  16         ``wfec_dma_fifo``, flops
 ==========  =========  ===========================================
 
 ``wfec_fifo_ram`` has the handshake of ``wfec_fifo``. Pushed words are written
@@ -235,10 +237,24 @@ queue and shows one cycle later, as in a flop FIFO. ``o_count`` counts every
 word held, and ``o_empty`` means that no word waits at the head.
 
 A read buffer word holds the beat, its last flag and its response under one
-parity bit. A beat read with a parity error leaves the client as an error beat
-that keeps the response it was stored with, and the request ends with its
-error flag set and that response. A bus error always has ``resp[1]`` set, so an
-error with ``resp[1]`` clear marks a parity error in the buffer (group 8).
+parity bit. A beat read with a parity error leaves the client with ``err`` and
+``parity`` set in ``dma_rd_beat_t``, and the rate de-matcher ends the job with
+group 8 on it. A stored error response hides a parity error on the same word,
+so ``parity`` is set only on words stored with OKAY or EXOKAY. The error flag
+and response that end a request report bus errors only.
+
+``wfec_dma_fifo`` is a ``wfec_fifo`` whose words carry one even parity bit per
+32 bits, formed on the push and inverted while an injection is armed, and
+checked on the head word. A write client marks the head word and every later
+word of its request for dropping once a word fails. The W stage sends a marked
+word with ``WSTRB`` zero. The client still takes every beat and issues every
+burst of the request, so the request ends on the usual path, and its done
+carries a parity flag next to the error flag and response. The completion
+client's parity flag joins its error flag, so a corrupt record halts the engine
+as a failed record write does. The output and HARQ write clients have no
+parity input yet, so ``wfec_dma`` also joins their parity flags to their error
+flags, and such a job ends as a bus error with response 0 instead of code 2.
+The output and HARQ write buffers each hold 16 x (64 + 2) bits in flops.
 
 Turbo core
 ----------

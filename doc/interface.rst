@@ -174,7 +174,9 @@ under Errors, abort and watchdog.
 group (table below). The next write access that the engine makes to any RAM of
 that group stores inverted parity for every unit it writes, and the register
 returns to 0 in the same cycle. A job that later reads such a unit ends with a
-parity error. Writing 0 disarms it.
+parity error. Writing 0 disarms it. For group 8 the access is the next beat
+pushed into either read buffer, and for group 9 the next beat pushed into the
+output or HARQ write buffer. The completion buffer cannot be armed.
 
 ======  ==================================
 group   RAMs
@@ -187,6 +189,7 @@ group   RAMs
 6       hard decisions
 7       Viterbi survivors
 8       DMA load and HARQ read buffers
+9       DMA output and HARQ write buffers
 ======  ==================================
 
 Accesses that meet
@@ -685,6 +688,31 @@ bursts it has outstanding, and then leaves its step. Its completion record
 follows in ring order. The record of a stopped job is formed within 64 cycles
 after the later of the stop and its last outstanding response. A job rejected
 at admission makes no bus transfer.
+
+DMA buffer parity
+~~~~~~~~~~~~~~~~~
+
+Every word held in a DMA buffer carries parity, which is checked when the word
+leaves the buffer. A read buffer word has one parity bit over the beat and its
+tag. A word of the output, HARQ write or completion buffer has one parity bit
+per 32 bits of data.
+
+A load or HARQ read word that fails its check ends the job with code 2 and
+group 8. A word that arrived with an error response is reported as that bus
+error, because the response came first.
+
+A write word that fails its check never reaches memory. An AXI4 burst cannot be
+cut short, so that beat and every later beat of the same request go out with
+``WSTRB`` zero, including the beats of bursts issued afterwards. The request
+then ends as it would have without the error. Bytes of the earlier beats are
+written normally. The job ends with code 2 and group 9, and its other record
+fields are those of a bus error on the same write. A HARQ write therefore
+reports ``harq_written`` 1. If the same request also receives an error
+response, the parity error is reported. Between requests the first error of the
+job decides, as for bus errors.
+
+A completion record that fails its check is not written. The engine halts with
+cause 1 as for a completion write response other than OKAY.
 
 Abort
 ~~~~~
