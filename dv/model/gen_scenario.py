@@ -13,8 +13,8 @@ from wfec_model import descriptor as dsc
 from wfec_model.channel import LLR_SCALE
 from wfec_model.job import (CLIENT_CPL, CLIENT_DESC, CLIENT_HARQ_RD,
                             CLIENT_HARQ_WR, CLIENT_LOAD, CLIENT_OUT, JobResult,
-                            Memory, bus_error, completion_words, ring_slot,
-                            run_job)
+                            GRP_DMA_WR, Memory, bus_error, completion_words,
+                            ring_slot, run_job, write_parity_error)
 from wfec_model.params import conv_ncb, pick_arp, turbo_sizes
 from wfec_model.ratematch import llr_to_bytes, pack_bits, unpack_bits
 from wfec_model.stimulus import (conv_codeword, info_bits,
@@ -66,6 +66,7 @@ class Job:
         self.arp = None
         self.bits = None
         self.error = spec.get('bus_error')
+        self.inject = spec.get('inject')
         self.later = []
         self.fields = None
         self.info_crc = None
@@ -331,6 +332,8 @@ def generate(case, name='case'):
         rng = np.random.default_rng([seed, job.index])
         build_job(job, rng, memory, inputs, outputs, jobs)
 
+    check_injections(jobs)
+
     # bus error ranges
     errors = []
     halt_at = None
@@ -405,6 +408,8 @@ def generate(case, name='case'):
             job.result = run_job(job.words, memory)
             if job.llr_from is not None:
                 check_decoded(job)
+            if job.inject is not None:
+                job.result = write_parity_error(job.result)
             if client == 'output':
                 job.result = bus_error(CLIENT_OUT, job.error[1])
             elif client == 'harq_write':
@@ -414,7 +419,7 @@ def generate(case, name='case'):
             else:
                 for addr, data in job.result.writes:
                     memory.write(addr, data)
-        if job.result.err_code in (0, 3):
+        if job.result.err_code in (0, 3) or job.inject is not None:
             regions = [job.output] + ([job.harq] if job.harq else [])
             job.expected = [(addr, memory.read(addr, size))
                             for addr, size in regions]
@@ -442,7 +447,8 @@ def generate(case, name='case'):
     chunk = min(batch, ring) if batch > 0 else ring
     groups = []
     for job in jobs:
-        if not groups or len(groups[-1]) == chunk or job.convert:
+        if not groups or len(groups[-1]) == chunk or job.convert or \
+                job.inject is not None:
             groups.append([])
         groups[-1].append(job)
     waited = 0
@@ -451,12 +457,16 @@ def generate(case, name='case'):
         need = min(start + len(group) - ring, last)
         if group[0].convert:
             need = max(need, min(group[0].llr_from.index + 1, last))
+        if group[0].inject is not None:
+            need = max(need, min(start, last))
         if need > waited:
             lines.append(f'wait {need:x}')
             lines += check_records(jobs[waited:need], ring_log2)
             waited = need
         if group[0].convert:
             lines.append('bits2llr {:x} {:x} {:x}'.format(*group[0].convert))
+        if group[0].inject is not None:
+            lines.append(f'inject {group[0].inject:x}')
         for job in group:
             slot = job.index % ring
             lines += hex_records('mem', desc_base + 32 * slot,
@@ -473,6 +483,24 @@ def generate(case, name='case'):
     if limit > 0:
         lines.append(f'throughput {limit:x}')
     return '\n'.join(lines) + '\n'
+
+
+def check_injections(jobs):
+    # armed once every earlier job has completed, so the job's first write
+    # beat takes the injection
+    for job in jobs:
+        if job.inject is None:
+            continue
+        job.inject = number(job.inject)
+        if job.inject != GRP_DMA_WR:
+            raise ValueError(f'job {job.index}: only group {GRP_DMA_WR} '
+                             'injections are predicted')
+        if job.fields.get('harq_en') or job.error or job.llr_from:
+            raise ValueError(f'job {job.index}: an injected job has exactly '
+                             'one write request and no bus error')
+        if dsc.admission(job.words):
+            raise ValueError(f'job {job.index}: a rejected job writes '
+                             'nothing, so it cannot take an injection')
 
 
 def partial_range(job, lo, size):

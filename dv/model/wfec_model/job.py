@@ -11,6 +11,8 @@ from .turbo import turbo_decode
 ERR_NONE, ERR_BUS, ERR_PARITY, ERR_ILLEGAL, ERR_WDOG, ERR_ABORT = range(6)
 CLIENT_DESC, CLIENT_LOAD, CLIENT_HARQ_RD, CLIENT_CPL, CLIENT_OUT, \
     CLIENT_HARQ_WR = range(6)
+GRP_DMA, GRP_DMA_WR = 8, 9
+BEAT_BYTES = 8
 
 
 class Memory:
@@ -108,3 +110,18 @@ def _encode(d, memory):
 
 def bus_error(client, resp):
     return JobResult(err_code=ERR_BUS, err_detail=client | (resp & 3) << 4)
+
+
+def write_parity_error(result, beat=0):
+    """Outcome of a job whose write request meets a word with bad parity in
+    the DMA output or HARQ write buffer at beat (counted from the request's
+    first beat). That beat and every later one go out without byte strobes,
+    so only the bytes of the earlier beats reach memory, and the job ends with
+    a parity error of group 9. Only jobs with a single write request are
+    modelled."""
+    if len(result.writes) != 1:
+        raise ValueError('write parity is modelled for one write request')
+    addr, data = result.writes[0]
+    kept = bytes(data[:beat * BEAT_BYTES])
+    return JobResult(err_code=ERR_PARITY, err_detail=GRP_DMA_WR,
+                     writes=((addr, kept),) if kept else ())
