@@ -251,9 +251,9 @@ word with ``WSTRB`` zero. The client still takes every beat and issues every
 burst of the request, so the request ends on the usual path, and its done
 carries a parity flag next to the error flag and response. The completion
 client's parity flag joins its error flag, so a corrupt record halts the engine
-as a failed record write does. The output and HARQ write clients have no
-parity input yet, so ``wfec_dma`` also joins their parity flags to their error
-flags, and such a job ends as a bus error with response 0 instead of code 2.
+as a failed record write does. The output and HARQ write clients take the
+parity flag on their own port and end the job with code 2 and group 9, ahead
+of a bus error on the same request.
 The output and HARQ write buffers each hold 16 x (64 + 2) bits in flops.
 
 Turbo core

@@ -97,6 +97,7 @@ module wfec_dma
     output logic                  o_out_done,
     output logic                  o_out_err,
     output logic     [       1:0] o_out_resp,
+    output logic                  o_out_parity,
     input  logic                  i_out_flush,
 
     // harq write stream
@@ -109,6 +110,7 @@ module wfec_dma
     output logic                  o_hwr_done,
     output logic                  o_hwr_err,
     output logic     [       1:0] o_hwr_resp,
+    output logic                  o_hwr_parity,
     input  logic                  i_hwr_flush,
 
     // parity injection into the read buffers or the output and harq write buffers
@@ -130,10 +132,6 @@ module wfec_dma
   logic wr_inject_taken;
   logic cpl_err;
   logic cpl_parity;
-  logic out_err;
-  logic out_parity;
-  logic hwr_err;
-  logic hwr_parity;
 
   // ready after reset
   always_ff @(posedge i_clk) begin
@@ -240,9 +238,9 @@ module wfec_dma
       .i_out_beat      (i_out_beat),
       .o_out_beat_ready(o_out_beat_ready),
       .o_out_done      (o_out_done),
-      .o_out_err       (out_err),
+      .o_out_err       (o_out_err),
       .o_out_resp      (o_out_resp),
-      .o_out_parity    (out_parity),
+      .o_out_parity    (o_out_parity),
       .i_out_flush     (i_out_flush),
       .i_hwr_req_valid (i_hwr_req_valid),
       .i_hwr_req       (i_hwr_req),
@@ -251,9 +249,9 @@ module wfec_dma
       .i_hwr_beat      (i_hwr_beat),
       .o_hwr_beat_ready(o_hwr_beat_ready),
       .o_hwr_done      (o_hwr_done),
-      .o_hwr_err       (hwr_err),
+      .o_hwr_err       (o_hwr_err),
       .o_hwr_resp      (o_hwr_resp),
-      .o_hwr_parity    (hwr_parity),
+      .o_hwr_parity    (o_hwr_parity),
       .i_hwr_flush     (i_hwr_flush),
       .i_inject        (i_inject_group == GRP_DMA_WR),
       .o_inject_taken  (wr_inject_taken)
@@ -261,12 +259,8 @@ module wfec_dma
 
   assign o_inject_taken = rd_inject_taken || wr_inject_taken;
 
-  // A completion record that fails its parity check halts the engine like a failed record
-  // write. The output and harq write clients have no parity input yet, so they see the
-  // error without an error response.
+  // a completion record that fails its parity check halts the engine like a failed record write
   assign o_cpl_err = cpl_err || cpl_parity;
-  assign o_out_err = out_err || out_parity;
-  assign o_hwr_err = hwr_err || hwr_parity;
 
 `ifndef SYNTHESIS
   // readies high whenever out of reset

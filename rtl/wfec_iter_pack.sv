@@ -28,6 +28,7 @@ module wfec_iter_pack
     input  logic                  i_out_done,
     input  logic                  i_out_err,
     input  logic     [       1:0] i_out_resp,
+    input  logic                  i_out_parity,
     output logic                  o_out_flush
 );
 
@@ -271,6 +272,7 @@ module wfec_iter_pack
       .i_out_done      (i_out_done),
       .i_out_err       (i_out_err),
       .i_out_resp      (i_out_resp),
+      .i_out_parity    (i_out_parity),
       .o_out_flush     (o_out_flush)
   );
 

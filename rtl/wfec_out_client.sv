@@ -33,6 +33,7 @@ module wfec_out_client
     input  logic                  i_out_done,
     input  logic                  i_out_err,
     input  logic     [       1:0] i_out_resp,
+    input  logic                  i_out_parity,
     output logic                  o_out_flush
 );
 
@@ -40,6 +41,7 @@ module wfec_out_client
   logic flush_pending_r, flush_pending_nxt;
   logic parity_r, parity_nxt;
   logic bus_err_r, bus_err_nxt;
+  logic buf_parity_r, buf_parity_nxt;
   logic [1:0] resp_r, resp_nxt;
 
   logic [K_W-1:0] k_r;
@@ -50,6 +52,7 @@ module wfec_out_client
     flush_pending_nxt = flush_pending_r;
     parity_nxt        = parity_r;
     bus_err_nxt       = bus_err_r;
+    buf_parity_nxt    = buf_parity_r;
     resp_nxt          = resp_r;
     o_out_flush       = 1'b0;
 
@@ -58,6 +61,7 @@ module wfec_out_client
         flush_pending_nxt = 1'b0;
         parity_nxt        = 1'b0;
         bus_err_nxt       = 1'b0;
+        buf_parity_nxt    = 1'b0;
         resp_nxt          = '0;
         if (i_start) state_nxt = WB_REQ;
       end
@@ -93,6 +97,7 @@ module wfec_out_client
     // done is taken in any state after the request, in case the client ends it early
     if (i_out_done && state_r inside {WB_STREAM, WB_FLUSH, WB_WAIT}) begin
       bus_err_nxt = i_out_err;
+      buf_parity_nxt = i_out_parity;
       resp_nxt    = i_out_resp;
       state_nxt   = WB_DONE;
     end
@@ -104,12 +109,14 @@ module wfec_out_client
       flush_pending_r <= 1'b0;
       parity_r        <= 1'b0;
       bus_err_r       <= 1'b0;
+      buf_parity_r    <= 1'b0;
       resp_r          <= '0;
     end else begin
       state_r         <= state_nxt;
       flush_pending_r <= flush_pending_nxt;
       parity_r        <= parity_nxt;
       bus_err_r       <= bus_err_nxt;
+      buf_parity_r    <= buf_parity_nxt;
       resp_r          <= resp_nxt;
     end
   end
@@ -144,6 +151,9 @@ module wfec_out_client
       if (parity_r) begin
         o_result.err        = ERR_PARITY;
         o_result.err_detail = 8'(PARITY_GROUP);
+      end else if (buf_parity_r) begin
+        o_result.err        = ERR_PARITY;
+        o_result.err_detail = 8'(GRP_DMA_WR);
       end else if (bus_err_r) begin
         o_result.err        = ERR_BUS;
         o_result.err_detail = {2'b00, resp_r, CLI_OUT};

@@ -53,6 +53,7 @@ module wfec_ratedm
     input  logic                  i_out_done,
     input  logic                  i_out_err,
     input  logic     [       1:0] i_out_resp,
+    input  logic                  i_out_parity,
     output logic                  o_out_flush,
 
     // harq write stream
@@ -65,6 +66,7 @@ module wfec_ratedm
     input  logic                  i_hwr_done,
     input  logic                  i_hwr_err,
     input  logic     [       1:0] i_hwr_resp,
+    input  logic                  i_hwr_parity,
     output logic                  o_hwr_flush,
 
     // llr buffer, load side
@@ -532,6 +534,7 @@ module wfec_ratedm
       .i_out_done      (i_out_done),
       .i_out_err       (i_out_err),
       .i_out_resp      (i_out_resp),
+      .i_out_parity    (i_out_parity),
       .o_out_flush     (o_out_flush),
       .o_hwr_req_valid (o_hwr_req_valid),
       .o_hwr_req       (o_hwr_req),
@@ -542,6 +545,7 @@ module wfec_ratedm
       .i_hwr_done      (i_hwr_done),
       .i_hwr_err       (i_hwr_err),
       .i_hwr_resp      (i_hwr_resp),
+      .i_hwr_parity    (i_hwr_parity),
       .o_hwr_flush     (o_hwr_flush),
       .o_buf_req       (wb_buf_req),
       .i_buf_rsp       (i_buf_rsp)

@@ -21,6 +21,7 @@ module wfec_ratedm_out
     input  logic                  i_out_done,
     input  logic                  i_out_err,
     input  logic     [       1:0] i_out_resp,
+    input  logic                  i_out_parity,
     output logic                  o_out_flush,
 
     // harq write stream, turbo decoding jobs
@@ -33,6 +34,7 @@ module wfec_ratedm_out
     input  logic                  i_hwr_done,
     input  logic                  i_hwr_err,
     input  logic     [       1:0] i_hwr_resp,
+    input  logic                  i_hwr_parity,
     output logic                  o_hwr_flush,
 
     // llr buffer, load side on the write-back half
@@ -85,6 +87,7 @@ module wfec_ratedm_out
   logic client_beat_ready;
   logic client_done;
   logic client_err;
+  logic client_parity;
   logic [1:0] client_resp;
   logic client_flush;
   dma_client_e client_id;
@@ -224,6 +227,7 @@ module wfec_ratedm_out
   // the output client is shared with the turbo write-back, so its done counts only while ours is out
   assign client_done = client_busy_r && (harq_r ? i_hwr_done : i_out_done);
   assign client_err = harq_r ? i_hwr_err : i_out_err;
+  assign client_parity = harq_r ? i_hwr_parity : i_out_parity;
   assign client_resp = harq_r ? i_hwr_resp : i_out_resp;
   assign client_id = harq_r ? CLI_HARQ_WR : CLI_OUT;
 
@@ -275,7 +279,7 @@ module wfec_ratedm_out
   end
 
   assign stop_now = (state_r != OUT_IDLE) && (state_r != OUT_STOP) &&
-      (i_flush || parity_hit || (client_done && client_err));
+      (i_flush || parity_hit || (client_done && (client_err || client_parity)));
 
   // step sequence
   always_comb begin
@@ -286,7 +290,10 @@ module wfec_ratedm_out
     done_nxt       = 1'b0;
 
     if (client_done) begin
-      if (client_err && (err_r == ERR_NONE || err_r == ERR_BUS)) begin
+      if (client_parity && (err_r == ERR_NONE || err_r == ERR_BUS)) begin
+        err_nxt        = ERR_PARITY;
+        err_detail_nxt = 8'(GRP_DMA_WR);
+      end else if (client_err && (err_r == ERR_NONE || err_r == ERR_BUS)) begin
         err_nxt        = ERR_BUS;
         err_detail_nxt = {2'b00, client_resp, client_id};
       end

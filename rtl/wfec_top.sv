@@ -82,7 +82,7 @@ module wfec_top
 
   // output and harq write clients
   logic out_req_valid, out_req_ready, out_beat_valid, out_beat_ready;
-  logic out_done, out_err, out_flush;
+  logic out_done, out_err, out_flush, out_parity;
   logic [1:0] out_resp;
   dma_req_t out_req;
   logic [AXI_DW-1:0] out_beat;
@@ -93,7 +93,7 @@ module wfec_top
   dma_req_t rdm_out_req;
   logic [AXI_DW-1:0] rdm_out_beat;
   logic hwr_req_valid, hwr_req_ready, hwr_beat_valid, hwr_beat_ready;
-  logic hwr_done, hwr_err, hwr_flush;
+  logic hwr_done, hwr_err, hwr_flush, hwr_parity;
   logic [1:0] hwr_resp;
   dma_req_t hwr_req;
   logic [AXI_DW-1:0] hwr_beat;
@@ -290,6 +290,7 @@ module wfec_top
       .o_out_done       (out_done),
       .o_out_err        (out_err),
       .o_out_resp       (out_resp),
+      .o_out_parity     (out_parity),
       .i_out_flush      (out_flush),
       .i_hwr_req_valid  (hwr_req_valid),
       .i_hwr_req        (hwr_req),
@@ -300,6 +301,7 @@ module wfec_top
       .o_hwr_done       (hwr_done),
       .o_hwr_err        (hwr_err),
       .o_hwr_resp       (hwr_resp),
+      .o_hwr_parity     (hwr_parity),
       .i_hwr_flush      (hwr_flush),
       .i_inject_group   (inject_group),
       .o_inject_taken   (inject_dma)
@@ -355,6 +357,7 @@ module wfec_top
       .i_out_done       (out_done),
       .i_out_err        (out_err),
       .i_out_resp       (out_resp),
+      .i_out_parity     (out_parity),
       .o_out_flush      (rdm_out_flush),
       .o_hwr_req_valid  (hwr_req_valid),
       .o_hwr_req        (hwr_req),
@@ -365,6 +368,7 @@ module wfec_top
       .i_hwr_done       (hwr_done),
       .i_hwr_err        (hwr_err),
       .i_hwr_resp       (hwr_resp),
+      .i_hwr_parity     (hwr_parity),
       .o_hwr_flush      (hwr_flush),
       .o_buf_req        (port_req),
       .i_buf_rsp        (port_rsp)
@@ -472,6 +476,7 @@ module wfec_top
       .i_out_done       (out_done),
       .i_out_err        (out_err),
       .i_out_resp       (out_resp),
+      .i_out_parity     (out_parity),
       .o_out_flush      (iter_out_flush),
       .i_inject_group   (inject_group),
       .o_inject_taken   (inject_iter)
@@ -534,6 +539,7 @@ module wfec_top
       .i_out_done      (out_done),
       .i_out_err       (out_err),
       .i_out_resp      (out_resp),
+      .i_out_parity    (out_parity),
       .o_out_flush     (vit_out_flush),
       .i_inject_group  (inject_group),
       .o_inject_taken  (inject_vit)

@@ -32,6 +32,7 @@ module wfec_vit
     input  logic                  i_out_done,
     input  logic                  i_out_err,
     input  logic     [       1:0] i_out_resp,
+    input  logic                  i_out_parity,
     output logic                  o_out_flush,
 
     input  ram_group_e i_inject_group,
@@ -468,6 +469,7 @@ module wfec_vit
       .i_out_done      (i_out_done),
       .i_out_err       (i_out_err),
       .i_out_resp      (i_out_resp),
+      .i_out_parity    (i_out_parity),
       .o_out_flush     (o_out_flush)
   );
 

@@ -125,6 +125,7 @@ module wfec_tb_axi_mem
   write_beat_t beat_queue[$];
   write_resp_t resp_queue[$];
   int unsigned write_beat = 0;
+  bit write_dropped = 1'b0;
   int unsigned writes_open = 0;
 
   // statistics
@@ -459,7 +460,13 @@ module wfec_tb_axi_mem
               write_queue[0].beats,
               beat_addr
               ));
-        if (last)
+        // a beat dropped for bad buffer parity and the rest of its burst carry no strobes
+        if (write_dropped)
+          check(beat.strb == 8'h00, $sformatf("strobes %b after a dropped beat at %h", beat.strb,
+                                              beat_addr));
+        else if (beat.strb == 8'h00)
+          write_dropped = 1'b1;
+        else if (last)
           check(
               beat.strb == 8'hFF || beat.strb == 8'h7F || beat.strb == 8'h3F ||
                 beat.strb == 8'h1F || beat.strb == 8'h0F || beat.strb == 8'h07 ||
@@ -493,6 +500,7 @@ module wfec_tb_axi_mem
           resp_queue.push_back(resp);
           void'(write_queue.pop_front());
           write_beat = 0;
+          write_dropped = 1'b0;
         end
       end
 

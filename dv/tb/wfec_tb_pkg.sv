@@ -141,6 +141,7 @@ package wfec_tb_pkg;
         "throughput": return 1;
         "abort":      return 2;
         "bits2llr":   return 3;
+        "inject":     return 1;
         default:      return -1;
       endcase
     endfunction

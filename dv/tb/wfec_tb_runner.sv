@@ -178,6 +178,7 @@ module wfec_tb_runner
         "out": do_out(record);
         "bits2llr": bits_to_llr(record.num[0], record.num[1], record.num[2]);
         "throughput": throughput_limit = record.num[0];
+        "inject": bus.write_ok(REG_ERR_INJECT, record.num[0]);
         "abort": begin
           while (cycle < last_post_cycle + record.num[1]) @(posedge i_clk);
           bus.write_ok(REG_ABORT, record.num[0]);
