@@ -12,9 +12,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from wfec_model import descriptor as dsc
 from wfec_model.channel import LLR_SCALE
 from wfec_model.job import (CLIENT_CPL, CLIENT_DESC, CLIENT_HARQ_RD,
-                            CLIENT_HARQ_WR, CLIENT_LOAD, CLIENT_OUT, JobResult,
-                            Memory, bus_error, completion_words, ring_slot,
-                            run_job)
+                            CLIENT_LOAD, CLIENT_OUT, JobResult, Memory,
+                            bus_error, completion_words, harq_write_error,
+                            ring_slot, run_job)
 from wfec_model.params import conv_ncb, pick_arp, turbo_sizes
 from wfec_model.ratematch import llr_to_bytes, pack_bits, unpack_bits
 from wfec_model.stimulus import (conv_codeword, info_bits,
@@ -27,6 +27,8 @@ CRC_POLYS = {1: 0x1021, 2: 0x864CFB}
 CONV_POLYS = {0: (0o561, 0o753, 0), 1: (0o557, 0o663, 0o711)}
 ENCODER_OF = {'TC_DEC': 'TC_ENC', 'CC_DEC': 'CC_ENC'}
 SATURATED = 31
+# an error range holds for the whole case, for its job alone, or from its job on
+SCOPES = ('case', 'job', 'onward')
 CLIENTS = {'desc': CLIENT_DESC, 'load': CLIENT_LOAD, 'cpl': CLIENT_CPL,
            'output': CLIENT_OUT}
 
@@ -66,6 +68,8 @@ class Job:
         self.arp = None
         self.bits = None
         self.error = spec.get('bus_error')
+        self.scope = 'case'
+        self.error_range = None
         self.later = []
         self.fields = None
         self.info_crc = None
@@ -339,55 +343,66 @@ def generate(case, name='case'):
             continue
         client = job.error['client']
         resp = number(job.error.get('resp', 2))
+        job.scope = job.error.get('scope', 'case')
+        if job.scope not in SCOPES:
+            raise ValueError(f'job {job.index}: bus_error scope '
+                             f'{job.scope!r} is not one of {", ".join(SCOPES)}')
+        # jobs that run while the range is armed, besides this one
+        exposed = {'case': [j for j in jobs if j is not job], 'job': [],
+                   'onward': job.later}[job.scope]
         slot = job.index % ring
         if client == 'load':
             lo, data = job.source
-            errors.append(('read', lo, lo + round8(len(data)), resp))
+            job.error_range = ('read', lo, lo + round8(len(data)), resp)
         elif client == 'output':
             if job.harq:
                 raise ValueError(f'job {job.index}: an output error on a job '
                                  'with harq_en leaves harq_written to the '
                                  'order of its write bursts')
-            errors.append(('write', *partial_range(job, *job.output), resp))
+            job.error_range = ('write', *partial_range(job, *job.output), resp)
         elif client == 'harq_write':
             if not job.harq:
                 raise ValueError(f'job {job.index}: a HARQ write error needs '
                                  'harq_en')
             if any(other.harq and other.harq[0] == job.harq[0]
-                   for other in jobs if other is not job):
+                   for other in exposed):
                 raise ValueError(f'job {job.index}: another job uses the same '
                                  'HARQ buffer, so the error range would hit it')
-            errors.append(('write', *partial_range(job, *job.harq), resp))
+            job.error_range = ('write', *partial_range(job, *job.harq), resp)
         elif client == 'harq_read':
             if not job.harq or job.fields['harq_first']:
                 raise ValueError(f'job {job.index}: a HARQ read error needs '
                                  'harq_en without harq_first')
-            if any(later.harq and later.harq[0] == job.harq[0]
-                   for later in job.later):
-                raise ValueError(f'job {job.index}: a later job reads the same '
+            if any(other.harq and other.harq[0] == job.harq[0]
+                   and not other.fields['harq_first'] for other in exposed):
+                raise ValueError(f'job {job.index}: another job reads the same '
                                  'HARQ buffer, so the error range would hit it')
             lo, size = job.harq
-            errors.append(('read', lo, lo + round8(size), resp))
+            job.error_range = ('read', lo, lo + round8(size), resp)
         elif client == 'desc':
-            if any(j.index % ring == slot for j in jobs if j is not job):
+            if any(j.index % ring == slot for j in exposed):
                 raise ValueError(f'job {job.index}: descriptor slot {slot} '
                                  'is reused, so its error range would hit '
                                  'another job')
             lo = desc_base + 32 * slot
-            errors.append(('read', lo, lo + 32, resp))
+            job.error_range = ('read', lo, lo + 32, resp)
         elif client == 'cpl':
-            if job.index != len(jobs) - 1:
+            if job.index != len(jobs) - 1 or job.scope != 'case':
                 raise ValueError('a completion bus error halts the engine, '
-                                 'so it must be on the last job')
+                                 'so it must be on the last job and hold for '
+                                 'the case')
             lo = cpl_base + 16 * (job.index % ring)
-            errors.append(('write', lo, lo + 16, resp))
+            job.error_range = ('write', lo, lo + 16, resp)
             halt_at = job.index
         else:
             raise ValueError(f'job {job.index}: bus_error client {client!r} '
                              'is not supported')
+        if job.scope == 'case':
+            errors.append(job.error_range)
         job.error = (client, resp)
 
     # expected results in ring order
+    unsettled = []
     for job in jobs:
         check = dsc.admission(job.words)
         client = job.error[0] if job.error else None
@@ -402,22 +417,36 @@ def generate(case, name='case'):
         else:
             if job.llr_from is not None:
                 convert_llrs(job, memory)
-            job.result = run_job(job.words, memory)
+            job.result = run_settled(job, memory, unsettled)
             if job.llr_from is not None:
                 check_decoded(job)
             if client == 'output':
                 job.result = bus_error(CLIENT_OUT, job.error[1])
             elif client == 'harq_write':
-                # the first HARQ burst has gone out, whatever its response
-                job.result = bus_error(CLIENT_HARQ_WR,
-                                       job.error[1])._replace(harq_written=1)
+                job.result = harq_write_error(job.result, job.error[1])
+                if any(overlaps(region, *job.harq) for region in unsettled):
+                    raise ValueError(f'job {job.index}: a second failed '
+                                     'write-back of an unsettled HARQ buffer '
+                                     'is not modelled')
+                unsettled.append(failed_write_back(job))
             else:
                 for addr, data in job.result.writes:
                     memory.write(addr, data)
+                settle(unsettled, job.result.writes)
         if job.result.err_code in (0, 3):
             regions = [job.output] + ([job.harq] if job.harq else [])
             job.expected = [(addr, memory.read(addr, size))
                             for addr, size in regions]
+            if any(overlaps(region, addr, size) for region in unsettled
+                   for addr, size in regions):
+                raise ValueError(f'job {job.index}: its buffers hold bytes '
+                                 'that a failed HARQ write-back may have '
+                                 'written')
+        elif client == 'harq_write':
+            # the slave discards the data of a burst that it answers with an
+            # error, so the bytes of the error range keep their old values
+            _, lo, hi, _ = job.error_range
+            job.expected = [(lo, memory.read(lo, hi - lo))]
 
     lines = [f'# {name}: {len(jobs)} jobs, seed {seed}, '
              f'llr = round(clip({LLR_SCALE:g} * 2y/sigma^2, -31, 31))']
@@ -442,7 +471,8 @@ def generate(case, name='case'):
     chunk = min(batch, ring) if batch > 0 else ring
     groups = []
     for job in jobs:
-        if not groups or len(groups[-1]) == chunk or job.convert:
+        if not groups or len(groups[-1]) == chunk or job.convert or \
+                fenced(job, jobs):
             groups.append([])
         groups[-1].append(job)
     waited = 0
@@ -451,10 +481,20 @@ def generate(case, name='case'):
         need = min(start + len(group) - ring, last)
         if group[0].convert:
             need = max(need, min(group[0].llr_from.index + 1, last))
+        if fenced(group[0], jobs):
+            need = max(need, min(start, last))
         if need > waited:
             lines.append(f'wait {need:x}')
-            lines += check_records(jobs[waited:need], ring_log2)
+            lines += check_records(jobs[waited:need], ring_log2, start)
             waited = need
+
+        # a scoped range is armed while its job runs alone, and an OKAY range
+        # over it ends it before the next job is posted
+        if start > 0 and jobs[start - 1].scope == 'job':
+            kind, lo, hi, _ = jobs[start - 1].error_range
+            lines.append(f'err {kind} {lo:x} {hi:x} 0')
+        if group[0].scope != 'case':
+            lines.append('err {} {:x} {:x} {:x}'.format(*group[0].error_range))
         if group[0].convert:
             lines.append('bits2llr {:x} {:x} {:x}'.format(*group[0].convert))
         for job in group:
@@ -466,7 +506,7 @@ def generate(case, name='case'):
     if halt_at is not None:
         lines.append('# completion write fails: halt with cause 1 expected')
     lines.append(f'wait {last:x}')
-    lines += check_records(jobs[waited:last], ring_log2)
+    lines += check_records(jobs[waited:last], ring_log2, len(jobs))
     if halt_at is not None:
         lines += out_records(jobs[halt_at])
     limit = number(case.get('throughput_limit', 0))
@@ -516,33 +556,83 @@ def check_decoded(job):
                          + ', '.join(problems))
 
 
-def out_records(job):
+def out_records(job, posted):
     lines = []
     for addr, data in job.expected:
-        if not overwritten(job, addr, len(data)):
+        if not overwritten(job, addr, len(data), posted):
             lines += hex_records('out', addr, data)
     return lines
 
 
-def overwritten(job, addr, size):
+def overwritten(job, addr, size, posted):
     # a later job that writes the same bytes (a shared HARQ buffer) hides this
-    # job's values by the time the testbench compares memory
-    for later in job.later:
+    # job's values once it has been posted
+    for later in job.later[:max(posted - job.index - 1, 0)]:
         for other, data in later.expected:
             if other < addr + size and addr < other + len(data):
                 return True
     return False
 
 
-def check_records(jobs, ring_log2):
+def check_records(jobs, ring_log2, posted):
     lines = []
     for job in jobs:
         slot, phase = ring_slot(job.index, ring_log2)
         opcode = dsc.field(job.words, 'opcode')
         w0, w1, w3 = completion_words(slot, opcode, job.result, phase)
         lines.append(f'cpl {slot:x} {w0:x} {w1:x} {w3:x}')
-        lines += out_records(job)
+        lines += out_records(job, posted)
     return lines
+
+
+def fenced(job, jobs):
+    # a job with a scoped error range, and the job after one that holds for
+    # its job alone, wait for every earlier job to complete
+    return job.scope != 'case' or \
+        (job.index > 0 and jobs[job.index - 1].scope == 'job')
+
+
+def overlaps(region, addr, size):
+    lo, hi = region[0], region[0] + len(region[1])
+    return addr < hi and lo < addr + size
+
+
+def failed_write_back(job):
+    # bytes outside the error range may hold the old or the new values,
+    # because the bursts issued before the stop are not known
+    _, lo, hi, _ = job.error_range
+    addr, size = job.harq
+    data = bytearray(job.result.writes[1][1])
+    return addr, data, (lo - addr, hi - addr)
+
+
+def settle(unsettled, writes):
+    for region in list(unsettled):
+        addr, data, _ = region
+        for lo, written in writes:
+            if lo <= addr and addr + len(data) <= lo + len(written):
+                unsettled.remove(region)
+                break
+
+
+def run_settled(job, memory, unsettled):
+    # A job that reads a buffer left by a failed write-back must come out the
+    # same whichever bytes were written. Combining is per position, so the
+    # result with every such byte old and with every one new covers any mix.
+    result = run_job(job.words, memory)
+    reads = job.harq and not job.fields['harq_first'] and \
+        any(overlaps(region, *job.harq) for region in unsettled)
+    if not reads:
+        return result
+    other = Memory()
+    other.bytes = dict(memory.bytes)
+    for addr, data, (lo, hi) in unsettled:
+        other.write(addr, data[:lo])
+        other.write(addr + hi, data[hi:])
+    if run_job(job.words, other) != result:
+        raise ValueError(f'job {job.index}: its result depends on which '
+                         'bytes a failed HARQ write-back wrote')
+    return result
 
 
 def main():

@@ -311,9 +311,10 @@ module wfec_tb_axi_mem
     for (int unsigned i = 0; i < count; i++) memory[addr+i] = value;
   endfunction
 
+  // the latest range that a burst touches decides, so an OKAY range ends an earlier error range
   function automatic logic [1:0] range_resp(bit write, logic [AXI_AW-1:0] low,
                                             logic [AXI_AW-1:0] high);
-    foreach (error_ranges[i]) begin
+    for (int i = error_ranges.size() - 1; i >= 0; i--) begin
       if (error_ranges[i].write == write && low < error_ranges[i].high &&
           high > error_ranges[i].low)
         return error_ranges[i].resp;

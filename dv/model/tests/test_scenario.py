@@ -161,14 +161,20 @@ def test_harq_write_error_records():
     assert [(w >> 16) & 7 for w, _ in words] == [0, 3, 0]
     assert [(w >> 21) & 31 for w, _ in words] == [0, 8, 0]
 
-    # only the clean job has out records, for its output and HARQ buffer
+    # the clean job has out records for its output and HARQ buffer, and the
+    # failing jobs for the bytes of their error ranges, which keep the preload
     desc = descriptors(recs, 3)
     regions = {int(r[1], 16) for r in recs if r[0] == 'out'}
     output, harq = (int.from_bytes(desc[1][o:o + 4], 'little')
                     for o in (24, 28))
-    first = min(a for a in regions if a >= harq)
-    assert {a for a in regions if a < harq} == {output}
-    assert first == harq
+    failed = [int.from_bytes(desc[j][28:32], 'little') for j in (0, 2)]
+    assert {a for a in regions if a < harq} == \
+        {output} | {failed[0] + 256 * i for i in range(3)}
+    assert min(a for a in regions if a >= harq) == harq
+    assert failed[1] + 1536 in regions
+    mem, out = memory_of(recs, 'mem'), memory_of(recs, 'out')
+    assert all(out[failed[1] + 1536 + i] == mem[failed[1] + 1536 + i]
+               for i in range(8))
 
 
 def test_harq_write_error_rules():
@@ -186,3 +192,90 @@ def test_harq_write_error_rules():
         generate({'jobs': [{**base, 'bus_error': {**error, 'offset': 768}}]})
     with pytest.raises(ValueError, match='order of its write bursts'):
         generate({'jobs': [{**base, 'bus_error': {'client': 'output'}}]})
+
+
+SECOND = {'seed': 11, 'jobs': [
+    {'op': 'TC_DEC', 'k': 40, 'e': 120, 'max_iter': 2, 'harq_en': 1,
+     'harq_first': 1},
+    {'op': 'TC_DEC', 'k': 40, 'e': 100, 'rv_start': 60, 'max_iter': 2,
+     'harq_en': 1, 'harq_from': 0,
+     'bus_error': {'client': 'harq_write', 'resp': 2, 'scope': 'job'}},
+    {'op': 'TC_DEC', 'k': 40, 'e': 90, 'rv_start': 30, 'max_iter': 2,
+     'harq_en': 1, 'harq_from': 0},
+    {'op': 'TC_DEC', 'k': 40, 'e': 90, 'max_iter': 2}]}
+
+
+def test_scoped_error_range_order():
+    recs = records(generate(SECOND))
+    harq = int.from_bytes(descriptors(recs, 1)[0][28:32], 'little')
+    steps = [r[:2] if r[0] != 'err' else r for r in recs
+             if r[0] in ('post', 'wait', 'err')]
+    armed = ['err', 'write', f'{harq:x}', f'{harq + 136:x}', '2']
+    ended = armed[:4] + ['0']
+    assert steps == [['post', '1'], ['wait', '1'], armed, ['post', '2'],
+                     ['wait', '2'], ended, ['post', '4'], ['wait', '4']]
+
+
+def test_second_attempt_write_error():
+    recs = records(generate(SECOND))
+    words = [int(r[2], 16) for r in recs if r[0] == 'cpl']
+    details = [int(r[3], 16) for r in recs if r[0] == 'cpl']
+    assert (words[1] >> 12) & 15 == 1 and details[1] == 0x25
+    assert (words[1] >> 19) & 3 == 1
+    assert (words[1] >> 16) & 7 == 0 and (words[1] >> 21) & 31 == 0
+    assert [(w >> 19) & 3 for w in words] == [2, 1, 2, 0]
+
+    # the buffer is compared after each HARQ job, and after the failed
+    # write-back it still holds the first attempt's values
+    harq = int.from_bytes(descriptors(recs, 1)[0][28:32], 'little')
+    kinds = [r[0] for r in recs]
+    checks = [i for i, r in enumerate(recs)
+              if r[0] == 'out' and int(r[1], 16) == harq]
+    assert len(checks) == 3
+    assert recs[checks[0]][2] == recs[checks[1]][2] != recs[checks[2]][2]
+    assert kinds.index('post', checks[1]) > checks[1]
+
+
+def test_scoped_error_range_rules():
+    base = {'op': 'TC_DEC', 'k': 40, 'e': 120, 'harq_en': 1}
+    error = {'client': 'harq_write', 'resp': 2}
+    with pytest.raises(ValueError, match='scope'):
+        generate({'jobs': [{**base, 'bus_error': {**error, 'scope': 'all'}}]})
+    with pytest.raises(ValueError, match='same HARQ buffer'):
+        generate({'jobs': [
+            {**base, 'harq_first': 1},
+            {**base, 'harq_from': 0,
+             'bus_error': {**error, 'scope': 'onward'}},
+            {**base, 'harq_from': 0}]})
+    with pytest.raises(ValueError, match='hold for the case'):
+        generate({'jobs': [{**base, 'bus_error': {'client': 'cpl',
+                                                  'scope': 'job'}}]})
+
+    # a descriptor slot may be reused when its range holds for one job
+    case = {'ring_log2': 1, 'jobs': [
+        {'op': 'TC_DEC', 'k': 40},
+        {'op': 'TC_DEC', 'k': 40},
+        {'op': 'TC_DEC', 'k': 40, 'bus_error': {'client': 'desc',
+                                                'scope': 'job'}},
+        {'op': 'TC_DEC', 'k': 40}]}
+    recs = records(generate(case))
+    assert [r[4] for r in recs if r[0] == 'err'] == ['2', '0']
+
+
+def test_attempt_after_partial_write_error():
+    # bytes outside a partial error range may hold either attempt's values
+    jobs = [
+        {'op': 'TC_DEC', 'k': 40, 'e': 136, 'harq_en': 1, 'harq_first': 1},
+        {'op': 'TC_DEC', 'k': 40, 'e': 136, 'harq_en': 1, 'harq_from': 0,
+         'bus_error': {'client': 'harq_write', 'resp': 3, 'offset': 64,
+                       'bytes': 8, 'scope': 'job'}},
+        {'op': 'TC_DEC', 'k': 40, 'e': 100, 'harq_en': 1, 'harq_from': 0}]
+    with pytest.raises(ValueError, match='depends on which bytes'):
+        generate({'jobs': jobs})
+
+    # saturated LLRs twice on every position give the same sums either way
+    jobs[2] = {'op': 'TC_DEC', 'k': 40, 'e': 272, 'harq_en': 1,
+               'harq_from': 0, 'llr': 'saturated'}
+    recs = records(generate({'jobs': jobs}))
+    words = [int(r[2], 16) for r in recs if r[0] == 'cpl']
+    assert [(w >> 12) & 15 for w in words] == [0, 1, 0]

@@ -108,3 +108,14 @@ def _encode(d, memory):
 
 def bus_error(client, resp):
     return JobResult(err_code=ERR_BUS, err_detail=client | (resp & 3) << 4)
+
+
+def harq_write_error(result, resp):
+    """A TC_DEC job whose HARQ write-back gets an error response.
+
+    The first HARQ burst has been issued, so harq_written is 1 whatever the
+    response. The values that the write-back carried stay in writes, because
+    the bytes of bursts issued before the stop may have been kept.
+    """
+    return bus_error(CLIENT_HARQ_WR, resp)._replace(harq_written=1,
+                                                    writes=result.writes)
