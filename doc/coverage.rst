@@ -186,17 +186,16 @@ Unhit cover points
 
    * - point
      - reason
-   * - ``wfec_ctrl_admit.c_abort_admit``
-     - An ``ABORT`` must name a job during the few cycles of its admission
-       (longer for a turbo job while the interleaver check runs). No directed
-       test times an ``ABORT`` write into that window.
-   * - ``wfec_ctrl_fetch.c_drain_hang_fetch``
-     - The drain limit must expire while a descriptor read is outstanding. The
-       hang tests hang data reads and writes, not descriptor reads.
    * - ``wfec_ratedm_out.wfec_ratedm_out_cov_harq_none``
      - A job with ``harq_en`` must be stopped after its write-back starts and
-       before its first HARQ write request is taken. No test times an abort or
-       a watchdog expiry into those few cycles.
+       before its first HARQ write request is taken. ``builtin_err_harq_stop``
+       stops a K = 40 HARQ job by ``ABORT`` and by the watchdog, each swept
+       cycle by cycle from 40 cycles before its first write burst to its
+       first HARQ burst. Every stop in an earlier cycle was reported in the
+       execute step, and every stop in a later one in the write-back step with
+       ``harq_written`` 1, even where no HARQ burst had yet appeared on AW. No
+       cycle is left between the two, so the point cannot be reached from the
+       ports by a stop of that job.
 
 Exclusions
 ----------

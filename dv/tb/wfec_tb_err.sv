@@ -12,6 +12,7 @@ module wfec_tb_err
   localparam logic [31:0] DESC_BASE = 32'h1000_0000;
   localparam logic [31:0] CPL_BASE = 32'h1010_0000;
   localparam logic [31:0] OUTPUT_AREA = 32'h3000_0000;
+  localparam logic [31:0] HARQ_AREA = 32'h3800_0000;
   localparam longint unsigned RECOVERY_LIMIT = 2000;
   localparam longint unsigned WAIT_LIMIT = 400_000;
   localparam int unsigned POLL_LIMIT = 4000;
@@ -82,6 +83,7 @@ module wfec_tb_err
       "builtin_err_abort":        aborts.test_abort();
       "builtin_err_abort_full":   aborts.test_abort_full();
       "builtin_err_abort_miss":   aborts.test_abort_miss();
+      "builtin_err_harq_stop":    aborts.test_harq_stop();
       "builtin_err_small_ring":   aborts.test_small_ring();
       default: begin
         fail($sformatf("unknown test %s", name));

@@ -114,6 +114,162 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
     check(value[2:1] == 2'b00, $sformatf("abort in write-back: IRQ_STATUS %h", value));
     recover(LONG_EXEC, "abort in write-back");
     recover(SMALL, "abort in write-back");
+
+    abort_admission(SMALL, "abort in admission, K = 40");
+    abort_admission(LONG_LOAD, "abort in admission, K = 6144");
+  endtask
+
+  // The ABORT write is swept over every cycle from just before the last descriptor beat to
+  // just after the first source read, so some writes meet the job while it is being admitted.
+  task abort_admission(int unsigned job, string what);
+    logic [PTR_W-1:0] ptr;
+    logic [31:0] low;
+    longint unsigned posted;
+    longint unsigned fetched;
+    longint unsigned loading;
+    longint unsigned at;
+    longint unsigned start;
+    longint first;
+    longint last;
+    longint earliest;
+    longint latest;
+    int unsigned detail;
+    int unsigned steps[2];
+    string outcomes;
+
+    // timing of an undisturbed run
+    setup(3, 32'h0);
+    low = DESC_BASE + DESC_BYTES * slot_of(desc_tail);
+    ptr = place(job);
+    doorbell(start);
+    wait_event("r", low + DESC_BYTES - 8, low + DESC_BYTES, start, fetched, what);
+    wait_event("ar", source_of(job), source_end(job), start, loading, what);
+    wait_record(ptr, what);
+    check_clean(ptr, {what, ", undisturbed run"});
+    consume(ptr);
+
+    // an APB write completes about three cycles after it is started
+    first = longint'(fetched - start) - 6;
+    last = longint'(loading - start) + 2;
+    steps = '{0, 0};
+    outcomes = "";
+    for (longint delay = first; delay <= last; delay++) begin
+      setup(3, 32'h0);
+      ptr = place(job);
+      doorbell(posted);
+      while (cycle < posted + longint'(delay)) @(posedge i_clk);
+      abort(ptr, at);
+      if (delay == first) earliest = longint'(at) - longint'(posted) - longint'(fetched - start);
+      latest = longint'(at) - longint'(posted) - longint'(fetched - start);
+      wait_record(ptr, what);
+      check_error(ptr, ERR_ABORT, STEP_WAITING, STEP_LOAD, $sformatf(
+                  "%s, ABORT %0d cycles after the last descriptor beat", what, latest), detail);
+      if (detail < 2) steps[detail]++;
+      outcomes = {outcomes, $sformatf(" %0d", detail)};
+      consume(ptr);
+      expect_no_irq_event(what);
+    end
+    figures.push_back($sformatf(
+                      "%s: ABORT %0d to %0d cycles after the last descriptor beat, source read at %0d, steps%s",
+                      what,
+                      earliest,
+                      latest,
+                      longint'(loading) - longint'(fetched),
+                      outcomes
+                      ));
+    check(steps[STEP_WAITING] > 0, $sformatf("%s: no abort met the job before its load", what));
+    recover(job, what);
+    recover(SMALL, what);
+  endtask
+
+  // A HARQ job is stopped by an ABORT write or by the watchdog, swept cycle by cycle from 40
+  // cycles before the first write burst of an undisturbed run to just after its first HARQ
+  // burst. harq_written must be 1 when a HARQ burst was issued and 0 when none was.
+  task test_harq_stop();
+    localparam longint unsigned LATE = 3;
+    logic [PTR_W-1:0] ptr;
+    logic [31:0] harq_end;
+    logic [31:0] w0;
+    longint unsigned start;
+    longint unsigned posted;
+    longint unsigned at;
+    longint unsigned loaded;
+    longint unsigned output_aw;
+    longint unsigned harq_aw;
+    longint unsigned first_write;
+    longint last;
+    logic [1:0] harq_written;
+    int unsigned detail;
+    int unsigned before_harq;
+    string outcomes;
+    string what;
+    harq_end = HARQ_AREA + 32'h1_0000;
+
+    // timing of an undisturbed run, which writes the whole HARQ buffer
+    what = "HARQ job stopped around its first HARQ write";
+    setup(3, 32'h0);
+    ptr = place_harq(SMALL);
+    doorbell(start);
+    wait_record(ptr, what);
+    check_clean(ptr, {what, ", undisturbed run"}, 2'd2);
+    consume(ptr);
+    loaded = first_event("ar", source_of(SMALL), source_end(SMALL), start);
+    output_aw = first_event("aw", output_of(SMALL), output_end(SMALL), start);
+    harq_aw = first_event("aw", HARQ_AREA, harq_end, start);
+    check(harq_aw != 0 && output_aw != 0, {what, ": undisturbed run wrote no HARQ or no output"});
+    first_write = (harq_aw < output_aw) ? harq_aw : output_aw;
+    last = longint'(harq_aw) - longint'(first_write) + 2;
+
+    for (int by_watchdog = 0; by_watchdog < 2; by_watchdog++) begin
+      what = (by_watchdog != 0) ? "watchdog around the first HARQ write" :
+          "abort around the first HARQ write";
+      before_harq = 0;
+      outcomes = "";
+      for (longint offset = -40; offset <= last; offset++) begin
+        string step;
+        step = $sformatf("%s, stop %0d cycles from the first write burst of the undisturbed run",
+                         what, offset);
+        if (by_watchdog != 0) setup(3, 32'(longint'(first_write - loaded) + offset));
+        else setup(3, 32'h0);
+        ptr = place_harq(SMALL);
+        doorbell(posted);
+
+        // an APB write completes about three cycles after it is started
+        if (by_watchdog == 0) begin
+          while (cycle + 3 < posted + longint'(first_write - start) + offset) @(posedge i_clk);
+          abort(ptr, at);
+        end
+        wait_record(ptr, what);
+        harq_aw = first_event("aw", HARQ_AREA, harq_end, posted);
+        if (by_watchdog == 0)
+          check(harq_aw == 0 || harq_aw <= at + LATE, {step, ": HARQ burst issued after the abort"});
+        harq_written = (harq_aw != 0) ? 2'd1 : 2'd0;
+        check_error(ptr, (by_watchdog != 0) ? ERR_WATCHDOG : ERR_ABORT, STEP_EXECUTE,
+                    STEP_WRITE_BACK, step, detail, harq_written);
+        w0 = wfec_tb_top.u_axi.read_word(record_addr(ptr));
+        if (verbose > 0)
+          note($sformatf(
+               "%s: first AW %0d, first HARQ AW %0d, record w0 %h",
+               step,
+               first_event("aw", '0, '1, posted) - posted,
+               (harq_aw == 0) ? 0 : harq_aw - posted,
+               w0
+               ));
+        if (detail == STEP_WRITE_BACK && w0[20:19] == 2'd0) before_harq++;
+        outcomes = {outcomes, $sformatf(" %0d/%0d", detail, w0[20:19])};
+        consume(ptr);
+        expect_no_irq_event(what);
+      end
+      figures.push_back($sformatf(
+                        "%s: step/harq_written%s, %0d stops in write-back with harq_written 0",
+                        what,
+                        outcomes,
+                        before_harq
+                        ));
+    end
+    setup(3, 32'h0);
+    recover(SMALL, what);
+    recover(LONG_EXEC, what);
   endtask
 
   // An abort lands in the last half-iteration of one job while the job ahead has its output

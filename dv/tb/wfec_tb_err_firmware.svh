@@ -254,6 +254,21 @@ class wfec_tb_err_firmware;
     at = apb.last_cycle;
   endtask
 
+  // The catalogue job with harq_en and harq_first and its HARQ buffer at HARQ_AREA. With
+  // harq_first every combined value starts at zero, so the job decodes as in the catalogue.
+  function logic [PTR_W-1:0] place_harq(int unsigned job);
+    logic [PTR_W-1:0] ptr;
+    logic [31:0] base;
+    ptr = place(job);
+    base = DESC_BASE + DESC_BYTES * slot_of(ptr);
+    posted_words[int'(ptr)][0][3] = 1'b1;
+    posted_words[int'(ptr)][2][29] = 1'b1;
+    posted_words[int'(ptr)][7] = HARQ_AREA;
+    for (int w = 0; w < 8; w++)
+      wfec_tb_top.u_axi.write_word(base + 4 * w, posted_words[int'(ptr)][w]);
+    return ptr;
+  endfunction
+
   task post(int unsigned job, output logic [PTR_W-1:0] ptr);
     longint unsigned unused;
     ptr = place(job);
@@ -287,7 +302,7 @@ class wfec_tb_err_firmware;
   endtask
 
   // record checks
-  task check_clean(logic [PTR_W-1:0] ptr, string what);
+  task check_clean(logic [PTR_W-1:0] ptr, string what, input logic [1:0] harq_written = 2'd0);
     wfec_tb_catalog_job job;
     logic [31:0] base;
     logic [31:0] w0;
@@ -300,6 +315,7 @@ class wfec_tb_err_firmware;
     expected = job.w0;
     expected[7:0] = 8'(slot_of(ptr));
     expected[31] = !ptr[ring_log2];
+    expected[20:19] = harq_written;
     checks++;
     if (w0 !== expected || w1 !== job.w1)
       fail($sformatf(
@@ -325,7 +341,7 @@ class wfec_tb_err_firmware;
 
   // an error record, with err_detail anywhere in [low, high]; returns the detail
   task check_error(logic [PTR_W-1:0] ptr, err_code_e code, int unsigned low, int unsigned high,
-                   string what, output int unsigned detail);
+                   string what, output int unsigned detail, input logic [1:0] harq_written = 2'd0);
     logic [31:0] base;
     logic [31:0] w0;
     logic [31:0] w1;
@@ -337,6 +353,7 @@ class wfec_tb_err_firmware;
     expected[7:0] = 8'(slot_of(ptr));
     expected[10:8] = posted_words[int'(ptr)][0][2:0];
     expected[15:12] = code;
+    expected[20:19] = harq_written;
     expected[31] = !ptr[ring_log2];
     detail = int'(w1[7:0]);
     checks++;

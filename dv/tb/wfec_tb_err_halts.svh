@@ -153,6 +153,40 @@ class wfec_tb_err_halts extends wfec_tb_err_firmware;
       recover(SMALL, what);
       recover(LONG_LOAD, what);
     end
+    hang_fetch();
+  endtask
+
+  // A descriptor read that is never answered, with the job aborted. The drain limit expires
+  // while the fetch is still outstanding, so the engine halts and writes no record.
+  task hang_fetch();
+    logic [PTR_W-1:0] ptr;
+    logic [31:0] low;
+    longint unsigned start;
+    longint unsigned at;
+    string what;
+    what = "hang of a descriptor read";
+    setup(3, 32'(HANG_LIMIT), 32'h2);
+    start = cycle;
+    low   = DESC_BASE + DESC_BYTES * slot_of(desc_tail);
+    wfec_tb_top.u_axi.add_hang(low, low + DESC_BYTES);
+    post(SMALL, ptr);
+    wait_event("ar", low, low + DESC_BYTES, start, at, what);
+    repeat (50) @(posedge i_clk);
+    reg_expect(REG_DESC_HEAD, 32'h1, {what, ": DESC_HEAD with the read outstanding"});
+    abort(ptr, at);
+    expect_halt(what, at);
+    reg_expect(REG_CPL_TAIL, 32'h0, {what, ": CPL_TAIL"});
+    check_eq(wfec_tb_top.u_axi.read_word(record_addr(ptr)), 32'h0, {what, ": record slot"});
+    check(first_event("ar", source_of(SMALL), source_end(SMALL), start) == 0, {
+          what, ": source read without a descriptor"});
+
+    wfec_tb_top.reset_engine(4, 1'b0);
+    wfec_tb_top.u_axi.clear_hangs();
+    reg_expect(REG_STATUS, 32'h0, {what, ": STATUS after reset"});
+    reg_expect(REG_FATAL_INFO, 32'h0, {what, ": FATAL_INFO after reset"});
+    setup(3, 32'd1_000_000);
+    recover(SMALL, what);
+    recover(MEDIUM, what);
   endtask
 
   // The watchdog stop is placed at the first source read plus the limit, which can be a few
