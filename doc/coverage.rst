@@ -103,16 +103,16 @@ Cover points.
 Results
 -------
 
-The figures below are from one run of ``make coverage`` inside ``.ci/run`` on
-a clean clone of this tree, with four jobs, in 169 s. Every run passed and left
-data. The figures change with the RTL and the tests, so the printout of the
-latest run is the reference.
+The figures below are from one run of ``make coverage JOBS=2`` on this tree,
+in 456 s on a machine shared with other jobs. Every run passed and left data.
+The figures change with the RTL and the tests, so the printout of the latest
+run is the reference.
 
 ==========================  =====  ======  ========  ========
 file                        lines  line %  branches  branch %
 ==========================  =====  ======  ========  ========
 ``wfec_arp.sv``               180   100.0        38     100.0
-``wfec_ctrl_admit.sv``        195    97.4        38      92.1
+``wfec_ctrl_admit.sv``        195   100.0        38      97.4
 ``wfec_ctrl_cpl.sv``           60   100.0        24      91.7
 ``wfec_ctrl_fetch.sv``        101   100.0        26     100.0
 ``wfec_ctrl_halt.sv``          29   100.0        12     100.0
@@ -155,18 +155,17 @@ file                        lines  line %  branches  branch %
 ``wfec_vit_best.sv``           43   100.0        12     100.0
 ``wfec_vit_wb.sv``             18   100.0         8     100.0
 ==========================  =====  ======  ========  ========
-total                        3479    99.4      1130      98.3
+total                        3479    99.5      1130      98.5
 ==========================  =====  ======  ========  ========
 
-Of the 142 functional points, 139 were hit. The three unhit points are listed
-under `Unhit cover points`_.
+Of the 142 functional points, 141 were hit. The unhit point is listed under
+`Unhit cover points`_.
 
 The lines that never ran are these:
 
 ==========================  ==================================================
 file                        code that never ran
 ==========================  ==================================================
-``wfec_ctrl_admit.sv``      abort of a job while it is in admission
 ``wfec_enc.sv``             a stop of an encode job, and an LLR parity error
                             that ends it
 ``wfec_ratedm.sv``          an LLR parity error at a stop, and a DMA buffer
