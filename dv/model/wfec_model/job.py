@@ -125,3 +125,14 @@ def write_parity_error(result, beat=0):
     kept = bytes(data[:beat * BEAT_BYTES])
     return JobResult(err_code=ERR_PARITY, err_detail=GRP_DMA_WR,
                      writes=((addr, kept),) if kept else ())
+
+
+def harq_write_error(result, resp):
+    """A TC_DEC job whose HARQ write-back gets an error response.
+
+    The first HARQ burst has been issued, so harq_written is 1 whatever the
+    response. The values that the write-back carried stay in writes, because
+    the bytes of bursts issued before the stop may have been kept.
+    """
+    return bus_error(CLIENT_HARQ_WR, resp)._replace(harq_written=1,
+                                                    writes=result.writes)
