@@ -434,6 +434,12 @@ issued, whatever responses its bursts receive, because an error response does
 not say whether the memory kept the data. A job stopped before that burst is
 issued reports 0.
 
+After a write-back that reports ``harq_written`` 1, every byte of the HARQ
+buffer may hold its old or its new value, and the engine does not say which.
+The engine combines with whatever the buffer holds, so firmware must restart
+such a block with ``harq_first`` or rewrite its buffer before the next
+attempt.
+
 A job does not read its HARQ buffer until every older job with ``harq_en`` has
 finished its HARQ write-back, with all its responses, or has stopped. Two
 attempts of one block queued back to back therefore combine in order.

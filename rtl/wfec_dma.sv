@@ -111,6 +111,7 @@ module wfec_dma
     output logic                  o_hwr_err,
     output logic     [       1:0] o_hwr_resp,
     output logic                  o_hwr_parity,
+    output logic                  o_hwr_burst,
     input  logic                  i_hwr_flush,
 
     // parity injection into the read buffers or the output and harq write buffers
@@ -252,6 +253,7 @@ module wfec_dma
       .o_hwr_err       (o_hwr_err),
       .o_hwr_resp      (o_hwr_resp),
       .o_hwr_parity    (o_hwr_parity),
+      .o_hwr_burst     (o_hwr_burst),
       .i_hwr_flush     (i_hwr_flush),
       .i_inject        (i_inject_group == GRP_DMA_WR),
       .o_inject_taken  (wr_inject_taken)

@@ -66,6 +66,7 @@ module wfec_dma_wr
     output logic                  o_hwr_err,
     output logic     [       1:0] o_hwr_resp,
     output logic                  o_hwr_parity,
+    output logic                  o_hwr_burst,
     input  logic                  i_hwr_flush,
 
     // parity injection into the output and harq write buffers
@@ -213,6 +214,7 @@ module wfec_dma_wr
 
   // only the output and harq buffers can be armed, so a completion record is never hit
   assign o_inject_taken = inject_taken != '0;
+  assign o_hwr_burst = take[WR_HWR];
 
   // address channel, round robin over completion, output and harq write
   wfec_dma_addr #(

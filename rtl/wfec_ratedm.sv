@@ -67,6 +67,7 @@ module wfec_ratedm
     input  logic                  i_hwr_err,
     input  logic     [       1:0] i_hwr_resp,
     input  logic                  i_hwr_parity,
+    input  logic                  i_hwr_burst,
     output logic                  o_hwr_flush,
 
     // llr buffer, load side
@@ -546,6 +547,7 @@ module wfec_ratedm
       .i_hwr_err       (i_hwr_err),
       .i_hwr_resp      (i_hwr_resp),
       .i_hwr_parity    (i_hwr_parity),
+      .i_hwr_burst     (i_hwr_burst),
       .o_hwr_flush     (o_hwr_flush),
       .o_buf_req       (wb_buf_req),
       .i_buf_rsp       (i_buf_rsp)

@@ -35,6 +35,7 @@ module wfec_ratedm_out
     input  logic                  i_hwr_err,
     input  logic     [       1:0] i_hwr_resp,
     input  logic                  i_hwr_parity,
+    input  logic                  i_hwr_burst,
     output logic                  o_hwr_flush,
 
     // llr buffer, load side on the write-back half
@@ -98,6 +99,7 @@ module wfec_ratedm_out
   err_code_e err_r, err_nxt;
   logic [7:0] err_detail_r, err_detail_nxt;
   harq_wr_e harq_wr_r, harq_wr_nxt;
+  logic harq_burst_r, harq_burst_nxt;
   logic done_r, done_nxt;
 
   // job start, harq write-back covers the whole buffer
@@ -327,7 +329,7 @@ module wfec_ratedm_out
         if (!client_busy_nxt) begin
           state_nxt = OUT_IDLE;
           done_nxt  = 1'b1;
-          if (harq_r && issued_r) harq_wr_nxt = HARQ_PARTIAL;
+          if (harq_r && harq_burst_r) harq_wr_nxt = HARQ_PARTIAL;
         end
       end
       default:   state_nxt = OUT_IDLE;
@@ -349,15 +351,21 @@ module wfec_ratedm_out
       err_r        <= ERR_NONE;
       err_detail_r <= '0;
       harq_wr_r    <= HARQ_NONE;
+      harq_burst_r <= 1'b0;
       done_r       <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       err_r        <= err_nxt;
       err_detail_r <= err_detail_nxt;
       harq_wr_r    <= harq_wr_nxt;
+      harq_burst_r <= harq_burst_nxt;
       done_r       <= done_nxt;
     end
   end
+
+  // a burst taken by the address channel reaches AW even if the job stops, so the harq buffer
+  // counts as written from the first one on
+  assign harq_burst_nxt = !i_start && (harq_burst_r || (harq_r && client_busy_r && i_hwr_burst));
 
   assign o_done = done_r;
   always_comb begin
@@ -368,7 +376,7 @@ module wfec_ratedm_out
   end
 
   logic unused_bits;
-  assign unused_bits = ^i_job;
+  assign unused_bits = ^{i_job, issued_r};
 
 `ifndef SYNTHESIS
   logic [BYTES_W:0] beats_r;
@@ -390,10 +398,14 @@ module wfec_ratedm_out
       (state_r == OUT_RUN && state_nxt == OUT_WAIT) |->
       32'(beats_r) == (32'(bytes_r) + AXI_SW - 1) / AXI_SW);
 
-  // a harq write-back stopped before its request was taken leaves the buffer untouched
+  // a harq write-back stopped before its first burst leaves the buffer untouched
   wfec_ratedm_out_cov_harq_none :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == OUT_STOP && state_nxt == OUT_IDLE && harq_r && !issued_r);
+      state_r == OUT_STOP && state_nxt == OUT_IDLE && harq_r && !harq_burst_r);
+
+  // a harq burst comes only while the harq request is out
+  wfec_ratedm_out_harq_burst_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hwr_burst |-> harq_r && client_busy_r);
 `endif
 
 endmodule

@@ -93,7 +93,7 @@ module wfec_top
   dma_req_t rdm_out_req;
   logic [AXI_DW-1:0] rdm_out_beat;
   logic hwr_req_valid, hwr_req_ready, hwr_beat_valid, hwr_beat_ready;
-  logic hwr_done, hwr_err, hwr_flush, hwr_parity;
+  logic hwr_done, hwr_err, hwr_flush, hwr_parity, hwr_burst;
   logic [1:0] hwr_resp;
   dma_req_t hwr_req;
   logic [AXI_DW-1:0] hwr_beat;
@@ -302,6 +302,7 @@ module wfec_top
       .o_hwr_err        (hwr_err),
       .o_hwr_resp       (hwr_resp),
       .o_hwr_parity     (hwr_parity),
+      .o_hwr_burst      (hwr_burst),
       .i_hwr_flush      (hwr_flush),
       .i_inject_group   (inject_group),
       .o_inject_taken   (inject_dma)
@@ -369,6 +370,7 @@ module wfec_top
       .i_hwr_err        (hwr_err),
       .i_hwr_resp       (hwr_resp),
       .i_hwr_parity     (hwr_parity),
+      .i_hwr_burst      (hwr_burst),
       .o_hwr_flush      (hwr_flush),
       .o_buf_req        (port_req),
       .i_buf_rsp        (port_rsp)
