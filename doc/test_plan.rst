@@ -389,3 +389,52 @@ deliberately visible fault. The proof of m34 as Yosys reads the out-of-range
 select assumes that every job taken has K from 1 to ``CC_KMAX``, which
 admission guarantees.
 
+
+Random cases
+------------
+
+``dv/model/gen_random_cases.py`` draws case files from a seed. A case mixes
+turbo and Viterbi decodes, both encoders, attempts of one HARQ block with other
+jobs between them, encoder outputs that are decoded again, and descriptors that
+admission must reject (one field made illegal, or one to four bits flipped in
+words 0 to 4). K, E (1 to 65,535), rv_start, iterations, CRC length and
+polynomial, generators and the LLR pattern are drawn for each job. Ring size,
+doorbell batches, ring bases, polling, a watchdog limit that no job reaches, a
+bus error and the AXI latencies and stall rates are drawn for each case. A
+profile (``mix``, ``harq``, ``illegal``, ``edges``, ``bus``, ``slow``) leans
+the draw towards one area. With ``--run`` the script simulates its cases with
+the top-level testbench, each with its own random initial state. ``--reset``
+adds a reset in mid-traffic, ``slow`` polls the completion ring at up to
+4,000-cycle intervals, and ``--aborts`` draws cases that abort jobs waiting
+behind a long decode and ring indices that no job uses. Because
+``gen_scenario.py`` refuses aborts, the script writes those scenarios itself.
+
+The cases ``rand_*.json`` are unedited outputs of the script. Each names its
+profile, seed and case number, so that, for example, ``rand_harq`` is drawn
+again by::
+
+    python3 dv/model/gen_random_cases.py --profile harq --seed 2027 --first 1 --count 1 --budget 250000 --out build/rand
+
+They were picked from 60 cases of seed 2027 (12 per profile) for combinations
+that the directed cases do not reach.
+
+================  ============================================================
+case              what it adds
+================  ============================================================
+``rand_mix``      20 jobs of all four opcodes in a ring of eight, polled, with
+                  E up to 16 times Ncb, random CRC polynomials and generators,
+                  interleaved HARQ attempts, a decode of 15 iterations and
+                  flipped descriptor bits
+``rand_harq``     four HARQ blocks interleaved in a ring of 256 posted in
+                  batches of 108, a SLVERR load on a first attempt whose later
+                  attempts follow, and E of 3 and 7
+``rand_illegal``  rejected turbo decodes, both encoders and a reserved opcode
+                  (checks 1, 2, 3, 9, 11 and 14) in a ring of two with
+                  write-address stalls of 91 %, beside decodes of K above
+                  5,700 and a watchdog limit
+``rand_edges``    K = 6144, E of 1 to 10, E above 3 Ncb up to 62,884, F of 16
+                  or more and rv_start = Ncb - 1, in a ring of two with stalls
+``rand_bus``      read latency of 194 and write latency of 125 cycles with
+                  stalls of 72 to 87 % on every channel, polled, and a DECERR
+                  load of a Viterbi job in a ring of four
+================  ============================================================

@@ -573,7 +573,7 @@ def write_cases(args):
             case, _ = draw_case(rng, args.budget, args.k_max, args.max_jobs)
         case = {'generator': 'dv/model/gen_random_cases.py',
                 'profile': args.profile, 'draw_seed': args.seed,
-                'draw_case': number, 'budget': args.budget,
+                'draw_case': number, 'budget': int(args.budget),
                 'seed': args.seed * 10000 + number, **clean(case)}
         name = f'rnd_{args.profile}_{args.seed}_{number:04d}'
         (out / f'{name}.json').write_text(dump(case))
