@@ -442,7 +442,7 @@ def draw_case(rng, budget, k_max, max_jobs=20):
         jobs.append(job)
         cost += job_cost(job)
 
-    # every output buffer at its own offset in a 128-byte line
+    # some output buffers start part way into a 128-byte line
     for job in jobs:
         if rng.random() < 0.3:
             job['output_at'] = 8 * int(rng.integers(0, 16))
@@ -476,7 +476,7 @@ def add_bus_error(rng, jobs, ring):
     job['bus_error'] = error
 
 
-# Aborts land at a step that depends on timing, so gen_scenario.py refuses
+# aborts land at a step that depends on timing, so gen_scenario.py refuses
 # them. These cases abort only jobs that are still waiting behind a long
 # decode, and ring indices that no job uses, where the outcome is fixed.
 def draw_abort_case(rng):
