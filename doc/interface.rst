@@ -728,6 +728,11 @@ not yet formed its completion record, it stops with code 5. Otherwise
 ``IRQ_STATUS[2]`` (abort miss) is set and no job changes. Because the number of
 jobs in flight never exceeds the ring size, at most one job matches.
 
+The step in ``err_detail`` of an abort or watchdog record is the last step the
+job entered. A job that has finished a step and waits for the next one, for
+example a loaded job waiting for the Execute step, reports the finished step.
+Step 0 means that the job had not yet entered its Load step.
+
 Watchdog
 ~~~~~~~~
 
