@@ -22,7 +22,7 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
     wait_record(ptr, "abort waiting");
     check_clean(first, "abort waiting, first job");
     check_clean(second, "abort waiting, second job");
-    expect_error(ptr, ERR_ABORT, STEP_WAITING, "abort waiting");
+    expect_error(ptr, CODE_ABORT, STEP_WAITING, "abort waiting");
     recovery_figure("abort waiting", ptr, at, 1'b0);
     consume(ptr);
     expect_no_irq_event("abort waiting");
@@ -40,7 +40,7 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
       abort(ptr, at);
       wait_record(ptr, "abort in load");
       if (younger != 0) check_clean(first, "abort in load, job ahead");
-      expect_error(ptr, ERR_ABORT, STEP_LOAD, "abort in load");
+      expect_error(ptr, CODE_ABORT, STEP_LOAD, "abort in load");
       recovery_figure("abort in load", ptr, at, younger == 0);
       consume(ptr);
       expect_no_irq_event("abort in load");
@@ -55,7 +55,7 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
     while (cycle < at + 300) @(posedge i_clk);
     abort(ptr, at);
     wait_record(ptr, "abort in execute");
-    expect_error(ptr, ERR_ABORT, STEP_EXECUTE, "abort in execute");
+    expect_error(ptr, CODE_ABORT, STEP_EXECUTE, "abort in execute");
     recovery_figure("abort in execute", ptr, at, 1'b1);
     consume(ptr);
     recover(MEDIUM, "abort in execute");
@@ -73,7 +73,7 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
     abort(ptr, at);
     wait_record(ptr, "abort after load");
     check_clean(first, "abort after load, job ahead");
-    check_error(ptr, ERR_ABORT, STEP_WAITING, STEP_LOAD, "abort after load", detail);
+    check_error(ptr, CODE_ABORT, STEP_WAITING, STEP_LOAD, "abort after load", detail);
     note($sformatf("abort of a loaded job waiting for execute: step %0d", detail));
     recovery_figure("abort after load", ptr, at, 1'b0);
     consume(ptr);
@@ -89,7 +89,7 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
     repeat (300) @(posedge i_clk);
     abort(ptr, at);
     wait_record(ptr, "abort in execute behind a job");
-    expect_error(ptr, ERR_ABORT, STEP_EXECUTE, "abort in execute behind a job");
+    expect_error(ptr, CODE_ABORT, STEP_EXECUTE, "abort in execute behind a job");
     recovery_figure("abort in execute behind a job", ptr, at, 1'b0);
     consume(ptr);
     recover(SMALL, "abort in execute behind a job");
@@ -107,7 +107,7 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
     wfec_tb_top.u_axi.set_hold_b(1'b0);
     release_cycle = cycle;
     wait_record(ptr, "abort in write-back");
-    expect_error(ptr, ERR_ABORT, STEP_WRITE_BACK, "abort in write-back");
+    expect_error(ptr, CODE_ABORT, STEP_WRITE_BACK, "abort in write-back");
     recovery_figure("abort in write-back", ptr, release_cycle, 1'b1);
     consume(ptr);
     reg_read(REG_IRQ_STATUS, value);
@@ -139,10 +139,10 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
 
     // timing of an undisturbed run
     setup(3, 32'h0);
-    low = DESC_BASE + DESC_BYTES * slot_of(desc_tail);
+    low = DESC_BASE + DESCRIPTOR_BYTES * slot_of(desc_tail);
     ptr = place(job);
     doorbell(start);
-    wait_event("r", low + DESC_BYTES - 8, low + DESC_BYTES, start, fetched, what);
+    wait_event("r", low + DESCRIPTOR_BYTES - 8, low + DESCRIPTOR_BYTES, start, fetched, what);
     wait_event("ar", source_of(job), source_end(job), start, loading, what);
     wait_record(ptr, what);
     check_clean(ptr, {what, ", undisturbed run"});
@@ -162,7 +162,7 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
       if (delay == first) earliest = longint'(at) - longint'(posted) - longint'(fetched - start);
       latest = longint'(at) - longint'(posted) - longint'(fetched - start);
       wait_record(ptr, what);
-      check_error(ptr, ERR_ABORT, STEP_WAITING, STEP_LOAD, $sformatf(
+      check_error(ptr, CODE_ABORT, STEP_WAITING, STEP_LOAD, $sformatf(
                   "%s, ABORT %0d cycles after the last descriptor beat", what, latest), detail);
       if (detail < 2) steps[detail]++;
       outcomes = {outcomes, $sformatf(" %0d", detail)};
@@ -244,7 +244,7 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
         if (by_watchdog == 0)
           check(harq_aw == 0 || harq_aw <= at + LATE, {step, ": HARQ burst issued after the abort"});
         harq_written = (harq_aw != 0) ? 2'd1 : 2'd0;
-        check_error(ptr, (by_watchdog != 0) ? ERR_WATCHDOG : ERR_ABORT, STEP_EXECUTE,
+        check_error(ptr, (by_watchdog != 0) ? CODE_WATCHDOG : CODE_ABORT, STEP_EXECUTE,
                     STEP_WRITE_BACK, step, detail, harq_written);
         w0 = wfec_tb_top.u_axi.read_word(record_addr(ptr));
         if (verbose > 0)
@@ -317,7 +317,7 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
     at = apb.last_cycle;
     wait_record(behind, "abort with a full ring");
     check_clean(ahead, "abort with a full ring, job ahead");
-    expect_error(ptr, ERR_ABORT, STEP_EXECUTE, "abort with a full ring");
+    expect_error(ptr, CODE_ABORT, STEP_EXECUTE, "abort with a full ring");
     check_clean(behind, "abort with a full ring, job behind");
     recovery_figure("abort with a full ring", ptr, at, 1'b0);
     consume(behind);
@@ -329,10 +329,10 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
     logic [31:0] value;
     for (int i = 0; i < 20; i++) begin
       reg_read(REG_IRQ_STATUS, value);
-      if (value[IRQ_ABORT_MISS]) break;
+      if (value[IRQ_BIT_MISS]) break;
     end
-    check(value[IRQ_ABORT_MISS], $sformatf("%s: IRQ_STATUS %h, abort miss expected", what, value));
-    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_ABORT_MISS);
+    check(value[IRQ_BIT_MISS], $sformatf("%s: IRQ_STATUS %h, abort miss expected", what, value));
+    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_BIT_MISS);
     reg_expect(REG_IRQ_STATUS, 32'h0, {what, ": IRQ_STATUS after the clear"}, 32'h6);
   endtask
 
@@ -421,7 +421,7 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
     abort(third, at);
     wait_record(third, "small ring");
     check_clean(second, "small ring, second job");
-    expect_error(third, ERR_ABORT, STEP_LOAD, "small ring, third job");
+    expect_error(third, CODE_ABORT, STEP_LOAD, "small ring, third job");
     recovery_figure("abort in load, ring of two", third, at, 1'b0);
     consume(third);
     expect_no_irq_event("small ring");

@@ -28,8 +28,8 @@ class wfec_tb_err_faults extends wfec_tb_err_firmware;
         write = (client == 2);
         case (client)
           0: begin
-            low = DESC_BASE + DESC_BYTES * slot_of(ptr);
-            wfec_tb_top.u_axi.add_error(1'b0, low, low + DESC_BYTES, resp);
+            low = DESC_BASE + DESCRIPTOR_BYTES * slot_of(ptr);
+            wfec_tb_top.u_axi.add_error(1'b0, low, low + DESCRIPTOR_BYTES, resp);
           end
           1: wfec_tb_top.u_axi.add_error(1'b0, source_of(SMALL), source_end(SMALL), resp);
           default: wfec_tb_top.u_axi.add_error(1'b1, output_of(SMALL), output_end(SMALL), resp);
@@ -40,14 +40,14 @@ class wfec_tb_err_faults extends wfec_tb_err_firmware;
           check_clean(ahead, {what, ", job ahead"});
         end
         wait_record(ptr, what);
-        expect_error(ptr, ERR_BUS,
-                     (client == 0) ? {2'(resp), 4'(CLI_DESC)} : (client == 1) ? {
-                   2'(resp), 4'(CLI_LOAD)} : {2'(resp), 4'(CLI_OUT)},
+        expect_error(ptr, CODE_BUS,
+                     (client == 0) ? {2'(resp), 4'(CLIENT_DESCRIPTOR)} : (client == 1) ? {
+                   2'(resp), 4'(CLIENT_LOAD)} : {2'(resp), 4'(CLIENT_OUTPUT)},
                      what);
         if (client == 2) begin
           wait_event("b", output_of(SMALL), output_end(SMALL), start, at, what, 1'b1);
         end else begin
-          low = (client == 0) ? DESC_BASE + DESC_BYTES * slot_of(ptr) : source_of(SMALL);
+          low = (client == 0) ? DESC_BASE + DESCRIPTOR_BYTES * slot_of(ptr) : source_of(SMALL);
           wait_event("r", low, low + 32'h1000, start, at, what, 1'b1);
         end
         recovery_figure(what, ptr, at, younger == 0);
@@ -78,7 +78,7 @@ class wfec_tb_err_faults extends wfec_tb_err_firmware;
         check_clean(ahead, "illegal, job ahead");
       end
       wait_record(ptr, "illegal");
-      expect_error(ptr, ERR_ILLEGAL, 6, "illegal max_iter");
+      expect_error(ptr, CODE_ILLEGAL, 6, "illegal max_iter");
       check(first_event("ar", source_of(SMALL), source_end(SMALL), start) == 0,
             "rejected job read its source");
       check(first_event("aw", output_of(SMALL), output_end(SMALL), start) == 0,
@@ -90,17 +90,17 @@ class wfec_tb_err_faults extends wfec_tb_err_firmware;
   endtask
 
   task test_parity();
-    int unsigned hits[GRP_DMA+1];
+    int unsigned hits[GROUP_DMA_READ+1];
     logic [PTR_W-1:0] ptr;
     logic [31:0] value;
     logic [31:0] w0;
     longint unsigned at;
     longint unsigned span;
 
-    for (int group = GRP_LLR_SYS; group <= GRP_DMA; group++) begin
+    for (int group = GROUP_LLR_SYSTEMATIC; group <= GROUP_DMA_READ; group++) begin
       string what;
       // survivors belong to convolutional jobs, checked by the Viterbi unit testbench
-      if (group == GRP_SURVIVOR) continue;
+      if (group == GROUP_SURVIVORS) continue;
       what = $sformatf("parity group %0d", group);
       hits[group] = 0;
 
@@ -115,8 +115,8 @@ class wfec_tb_err_faults extends wfec_tb_err_firmware;
 
       // Groups 5 and 6 can be rewritten later in the job, so a clean decode is allowed here
       // and the arming time is swept below.
-      if (group < GRP_BOUNDARY || group == GRP_DMA || w0[15:12] == ERR_PARITY) begin
-        expect_error(ptr, ERR_PARITY, group, what);
+      if (group < GROUP_BOUNDARY || group == GROUP_DMA_READ || w0[15:12] == CODE_PARITY) begin
+        expect_error(ptr, CODE_PARITY, group, what);
         hits[group]++;
         figures.push_back($sformatf("%s: parity error with ERR_INJECT armed before the post", what
                           ));
@@ -148,10 +148,10 @@ class wfec_tb_err_faults extends wfec_tb_err_firmware;
         reg_read(REG_ERR_INJECT, value);
         if (value != 0) reg_write(REG_ERR_INJECT, 32'h0);
         w0 = wfec_tb_top.u_axi.read_word(record_addr(ptr));
-        if (w0[15:12] == ERR_NONE) begin
+        if (w0[15:12] == CODE_NONE) begin
           check_clean(ptr, $sformatf("%s, armed %0d cycles after the post", what, delay));
         end else begin
-          expect_error(ptr, ERR_PARITY, group, $sformatf(
+          expect_error(ptr, CODE_PARITY, group, $sformatf(
                        "%s, armed %0d cycles after the post", what, delay));
           hits[group]++;
         end
@@ -193,7 +193,7 @@ class wfec_tb_err_faults extends wfec_tb_err_firmware;
     @(posedge i_clk iff wfec_tb_top.u_dut.u_iter.o_done);
     flip_held(7);
     wait_record(ptr, what);
-    expect_error(ptr, ERR_PARITY, GRP_HARD, what);
+    expect_error(ptr, CODE_PARITY, GROUP_HARD_DECISIONS, what);
     consume(ptr);
     recover(PARITY, what);
     recover(SMALL, what);
@@ -207,14 +207,14 @@ class wfec_tb_err_faults extends wfec_tb_err_firmware;
     setup(3, 32'h0);
     post(LONG_EXEC, ptr);
     @(posedge i_clk iff wfec_tb_top.u_dut.u_iter.o_hi_start);
-    reg_write(REG_ERR_INJECT, 32'(GRP_LLR_SYS));
+    reg_write(REG_ERR_INJECT, 32'(GROUP_LLR_SYSTEMATIC));
     wait_record(ptr, what);
     check_clean(ptr, {what, ", reading job"});
     consume(ptr);
-    reg_expect(REG_ERR_INJECT, 32'(GRP_LLR_SYS), {what, ", still armed"});
+    reg_expect(REG_ERR_INJECT, 32'(GROUP_LLR_SYSTEMATIC), {what, ", still armed"});
     post(PARITY, ptr);
     wait_record(ptr, what);
-    expect_error(ptr, ERR_PARITY, GRP_LLR_SYS, {what, ", next writing job"});
+    expect_error(ptr, CODE_PARITY, GROUP_LLR_SYSTEMATIC, {what, ", next writing job"});
     consume(ptr);
     recover(SMALL, what);
   endtask
@@ -233,11 +233,11 @@ class wfec_tb_err_faults extends wfec_tb_err_firmware;
     repeat (150) @(posedge i_clk);
     abort(ptr, at);
     wait_record(ptr, what);
-    expect_error(ptr, ERR_ABORT, STEP_WAITING, what);
+    expect_error(ptr, CODE_ABORT, STEP_WAITING, what);
     reg_read(REG_STATUS, value);
     check(value[ST_HALTED] == 1'b0, {what, ": engine halted"});
     reg_read(REG_IRQ_STATUS, value);
-    check(value[IRQ_FATAL] == 1'b0, {what, ": fatal event raised"});
+    check(value[IRQ_BIT_FATAL] == 1'b0, {what, ": fatal event raised"});
     consume(ptr);
     wfec_tb_top.u_axi.configure(20, 4, 0, 0, 0, 0, 0, 1);
     reg_write(REG_WDOG_LIMIT, 32'h0);

@@ -26,9 +26,9 @@ class wfec_tb_err_firmware;
         "cfg": desc_area = record.num[1];
         "mem": begin
           if (desc_area != '0 && record.num[0] >= desc_area &&
-            record.num[0] < desc_area + DESC_BYTES * (1 << RING_MAX_LOG2)) begin
+            record.num[0] < desc_area + DESCRIPTOR_BYTES * (1 << RING_MAX_LOG2)) begin
             int unsigned index;
-            index = int'((record.num[0] - desc_area) / DESC_BYTES);
+            index = int'((record.num[0] - desc_area) / DESCRIPTOR_BYTES);
             while (catalog.size() <= index) begin
               wfec_tb_catalog_job job;
               job = new;
@@ -108,7 +108,7 @@ class wfec_tb_err_firmware;
   endfunction
 
   function logic [31:0] record_addr(logic [PTR_W-1:0] ptr);
-    return CPL_BASE + CPL_BYTES * slot_of(ptr);
+    return CPL_BASE + RECORD_BYTES * slot_of(ptr);
   endfunction
 
   // buffers of a catalogue job
@@ -153,7 +153,7 @@ class wfec_tb_err_firmware;
   endtask
 
   function longint unsigned record_cycle(logic [PTR_W-1:0] ptr);
-    return wfec_tb_top.u_axi.last_okay(record_addr(ptr), record_addr(ptr) + CPL_BYTES);
+    return wfec_tb_top.u_axi.last_okay(record_addr(ptr), record_addr(ptr) + RECORD_BYTES);
   endfunction
 
   task give_up();
@@ -209,7 +209,7 @@ class wfec_tb_err_firmware;
     reg_write(REG_CTRL, 32'h0);
     wait_idle("setup");
     ring_log2 = log2;
-    wfec_tb_top.u_axi.fill(CPL_BASE, CPL_BYTES * ring_size(), 8'h00);
+    wfec_tb_top.u_axi.fill(CPL_BASE, RECORD_BYTES * ring_size(), 8'h00);
     wfec_tb_top.u_axi.clear_errors();
     wfec_tb_top.u_axi.clear_hangs();
     wfec_tb_top.u_axi.set_hold_b(1'b0);
@@ -233,7 +233,7 @@ class wfec_tb_err_firmware;
     logic [PTR_W-1:0] ptr;
     logic [31:0] base;
     ptr  = desc_tail;
-    base = DESC_BASE + DESC_BYTES * slot_of(ptr);
+    base = DESC_BASE + DESCRIPTOR_BYTES * slot_of(ptr);
     foreach (catalog[job].outs[i]) begin
       wfec_tb_record preload;
       if (!preloads.exists(catalog[job].outs[i].num[0])) continue;
@@ -260,7 +260,7 @@ class wfec_tb_err_firmware;
     logic [PTR_W-1:0] ptr;
     logic [31:0] base;
     ptr = place(job);
-    base = DESC_BASE + DESC_BYTES * slot_of(ptr);
+    base = DESC_BASE + DESCRIPTOR_BYTES * slot_of(ptr);
     posted_words[int'(ptr)][0][3] = 1'b1;
     posted_words[int'(ptr)][2][29] = 1'b1;
     posted_words[int'(ptr)][7] = HARQ_AREA;
@@ -340,7 +340,7 @@ class wfec_tb_err_firmware;
   endtask
 
   // an error record, with err_detail anywhere in [low, high]; returns the detail
-  task check_error(logic [PTR_W-1:0] ptr, err_code_e code, int unsigned low, int unsigned high,
+  task check_error(logic [PTR_W-1:0] ptr, logic [3:0] code, int unsigned low, int unsigned high,
                    string what, output int unsigned detail, input logic [1:0] harq_written = 2'd0);
     logic [31:0] base;
     logic [31:0] w0;
@@ -375,7 +375,7 @@ class wfec_tb_err_firmware;
              "%s: record %h word 3", what, ptr));
   endtask
 
-  task expect_error(logic [PTR_W-1:0] ptr, err_code_e code, int unsigned detail, string what);
+  task expect_error(logic [PTR_W-1:0] ptr, logic [3:0] code, int unsigned detail, string what);
     int unsigned unused;
     check_error(ptr, code, detail, detail, what, unused);
   endtask
