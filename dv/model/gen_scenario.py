@@ -14,8 +14,8 @@ from wfec_model.channel import LLR_SCALE
 from wfec_model.job import (CLIENT_CPL, CLIENT_DESC, CLIENT_HARQ_RD,
                             CLIENT_LOAD, CLIENT_OUT, GRP_DMA_WR, JobResult,
                             Memory, bus_error, completion_words,
-                            harq_write_error, ring_slot, run_job,
-                            write_parity_error)
+                            completion_write_halt, harq_write_error,
+                            ring_slot, run_job, write_parity_error)
 from wfec_model.params import conv_ncb, pick_arp, turbo_sizes
 from wfec_model.ratematch import llr_to_bytes, pack_bits, unpack_bits
 from wfec_model.stimulus import (conv_codeword, info_bits,
@@ -395,6 +395,10 @@ def generate(case, name='case'):
                 raise ValueError('a completion bus error halts the engine, '
                                  'so it must be on the last job and hold for '
                                  'the case')
+            if job.index >= ring:
+                raise ValueError(f'job {job.index}: completion slot {slot} '
+                                 'is reused, so its error range would halt '
+                                 'an earlier job')
             lo = cpl_base + 16 * (job.index % ring)
             job.error_range = ('write', lo, lo + 16, resp)
             halt_at = job.index
@@ -511,16 +515,34 @@ def generate(case, name='case'):
                                  descriptor_bytes(job.words))
         tail = (start + len(group)) % (2 * ring)
         lines.append(f'post {tail:x}')
-    if halt_at is not None:
-        lines.append('# completion write fails: halt with cause 1 expected')
+    lines += miss_records(case, jobs, ring)
     lines.append(f'wait {last:x}')
     lines += check_records(jobs[waited:last], ring_log2, len(jobs))
+
+    # The record goes out only after every data write of its job has been
+    # answered, so the halted job's output is complete once the halt is seen.
     if halt_at is not None:
-        lines += out_records(jobs[halt_at])
+        info, addr = completion_write_halt(halt_at, ring_log2, cpl_base)
+        lines.append(f'halt {info & 0xF:x} {info >> 8:x} {addr:x}')
+        lines += out_records(jobs[halt_at], len(jobs))
     limit = number(case.get('throughput_limit', 0))
     if limit > 0:
         lines.append(f'throughput {limit:x}')
     return '\n'.join(lines) + '\n'
+
+
+def miss_records(case, jobs, ring):
+    # an ABORT naming a ring index that no job of the case uses is a miss
+    lines = []
+    for entry in case.get('abort_misses', []):
+        index, delay = (number(value) for value in entry)
+        if not 0 <= index < ring:
+            raise ValueError(f'abort miss index {index} is outside the ring')
+        if any(job.index % ring == index for job in jobs):
+            raise ValueError(f'abort miss index {index} names a job of the '
+                             'case, so the outcome depends on timing')
+        lines.append(f'abort {index:x} {delay:x}')
+    return lines
 
 
 def check_injections(jobs):

@@ -140,6 +140,7 @@ package wfec_tb_pkg;
         "out":        return 1;
         "throughput": return 1;
         "abort":      return 2;
+        "halt":       return 3;
         "bits2llr":   return 3;
         "inject":     return 1;
         default:      return -1;

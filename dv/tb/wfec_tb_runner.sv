@@ -12,6 +12,17 @@ module wfec_tb_runner
   // the generator puts every buffer that a job may write at or above this address
   localparam logic [31:0] OUTPUT_AREA = 32'h3000_0000;
 
+  // register fields and sizes as the interface specification gives them
+  localparam int unsigned RECORD_BYTES = 16;
+  localparam int unsigned ST_BUSY = 1;
+  localparam int unsigned ST_HALTED = 2;
+  localparam int unsigned IRQ_BIT_PENDING = 0;
+  localparam int unsigned IRQ_BIT_FATAL = 1;
+  localparam int unsigned IRQ_BIT_MISS = 2;
+
+  // reads of IRQ_STATUS after an ABORT write that must miss
+  localparam int unsigned MISS_READS = 20;
+
   wfec_tb_scenario scenario;
   wfec_tb_scoreboard board = new;
 
@@ -23,6 +34,7 @@ module wfec_tb_runner
   bit irq_mode = 1'b0;
   bit enabled = 1'b0;
   logic [PTR_W-1:0] cpl_head = '0;
+  logic [PTR_W-1:0] desc_tail = '0;
 
   // run state
   bit posted = 1'b0;
@@ -34,6 +46,11 @@ module wfec_tb_runner
   bit throughput_seen = 1'b0;
   bit halted = 1'b0;
   bit hung = 1'b0;
+  bit halt_expected = 1'b0;
+  bit halt_checked = 1'b0;
+  bit fatal_held = 1'b0;
+  bit miss_expected = 1'b0;
+  int unsigned open_aborts = 0;
   bit consumer_stop = 1'b0;
   bit consumer_running = 1'b0;
   int unsigned spurious = 0;
@@ -126,9 +143,15 @@ module wfec_tb_runner
       irq_mode = 1'b0;
       enabled = 1'b0;
       cpl_head = '0;
+      desc_tail = '0;
       posted = 1'b0;
       halted = 1'b0;
       hung = 1'b0;
+      halt_expected = 1'b0;
+      halt_checked = 1'b0;
+      fatal_held = 1'b0;
+      miss_expected = 1'b0;
+      open_aborts = 0;
       throughput_limit = 0;
       throughput_seen = 1'b0;
       consumer_stop = 1'b0;
@@ -137,6 +160,7 @@ module wfec_tb_runner
         record = scenario.records[i];
         if (record.kind == "cpl")
           board.add(record.line, int'(record.num[0]), record.num[1], record.num[2], record.num[3]);
+        if (record.kind == "halt") halt_expected = 1'b1;
       end
 
       fork
@@ -179,10 +203,8 @@ module wfec_tb_runner
         "bits2llr": bits_to_llr(record.num[0], record.num[1], record.num[2]);
         "throughput": throughput_limit = record.num[0];
         "inject": bus.write_ok(REG_ERR_INJECT, record.num[0]);
-        "abort": begin
-          while (cycle < last_post_cycle + record.num[1]) @(posedge i_clk);
-          bus.write_ok(REG_ABORT, record.num[0]);
-        end
+        "abort": do_abort(record);
+        "halt": do_halt(record);
         default: ;
       endcase
     endtask
@@ -203,17 +225,18 @@ module wfec_tb_runner
       irq_enable = record.num[4];
 
       // completion ring is cleared before the rings are set up
-      wfec_tb_top.u_axi.fill(cpl_base, CPL_BYTES * ring_size(), 8'h00);
-      wfec_tb_top.u_axi.set_watch(cpl_base, cpl_base + CPL_BYTES * ring_size());
-      wfec_tb_top.u_axi.allow_writes(cpl_base, cpl_base + CPL_BYTES * ring_size());
+      wfec_tb_top.u_axi.fill(cpl_base, RECORD_BYTES * ring_size(), 8'h00);
+      wfec_tb_top.u_axi.set_watch(cpl_base, cpl_base + RECORD_BYTES * ring_size());
+      wfec_tb_top.u_axi.allow_writes(cpl_base, cpl_base + RECORD_BYTES * ring_size());
 
       bus.write_ok(REG_DESC_BASE, desc_base);
       bus.write_ok(REG_CPL_BASE, cpl_base);
       bus.write_ok(REG_RING_SIZE, ring_log2);
       bus.write_ok(REG_WDOG_LIMIT, record.num[3]);
       bus.write_ok(REG_IRQ_ENABLE, irq_enable);
-      cpl_head = '0;
-      irq_mode = irq_enable[IRQ_CPL];
+      cpl_head  = '0;
+      desc_tail = '0;
+      irq_mode  = irq_enable[IRQ_BIT_PENDING];
     endtask
 
     task do_post(wfec_tb_record record);
@@ -222,6 +245,7 @@ module wfec_tb_runner
         enabled = 1'b1;
       end
       bus.write_ok(REG_DESC_TAIL, record.num[0]);
+      desc_tail = PTR_W'(record.num[0]);
       last_post_cycle = apb.last_cycle;
       if (!posted) first_post_cycle = last_post_cycle;
       posted = 1'b1;
@@ -243,6 +267,114 @@ module wfec_tb_runner
           break;
         end
       end
+    endtask
+
+    // Only a job from CPL_TAIL up to DESC_TAIL can still be stopped, so an index that none of
+    // them has must miss. For any other index the outcome depends on timing and the records
+    // decide, so a miss is then let pass.
+    task do_abort(wfec_tb_record record);
+      logic [31:0] tail;
+      logic [31:0] status;
+      logic [PTR_W-1:0] pending;
+      int unsigned index;
+      bit live;
+      bit seen;
+      index = int'(record.num[0]);
+      while (cycle < last_post_cycle + record.num[1]) @(posedge i_clk);
+      bus.read_ok(REG_CPL_TAIL, tail);
+      live = 1'b0;
+      for (
+          pending = PTR_W'(tail) & ptr_mask();
+          pending != desc_tail;
+          pending = (pending + 1) & ptr_mask()
+      )
+        if ((int'(pending) & (ring_size() - 1)) == index) live = 1'b1;
+      if (live) begin
+        open_aborts++;
+        bus.write_ok(REG_ABORT, record.num[0]);
+        return;
+      end
+
+      miss_expected = 1'b1;
+      bus.write_ok(REG_ABORT, record.num[0]);
+      seen = 1'b0;
+      for (int i = 0; i < MISS_READS && !seen; i++) begin
+        bus.read_ok(REG_IRQ_STATUS, status);
+        seen = status[IRQ_BIT_MISS];
+      end
+      check(seen, $sformatf(
+            "abort of index %0d (scenario line %0d) with CPL_TAIL %h, DESC_TAIL %h: IRQ_STATUS %h after %0d reads, abort miss expected",
+            index,
+            record.line,
+            tail,
+            desc_tail,
+            status,
+            MISS_READS
+            ));
+      if (seen) begin
+        bus.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_BIT_MISS);
+        bus.read_ok(REG_IRQ_STATUS, status);
+        check(!status[IRQ_BIT_MISS], $sformatf(
+              "IRQ_STATUS %h after writing 1 to the abort miss bit", status));
+        note($sformatf("abort of index %0d missed and was cleared", index));
+      end
+      miss_expected = 1'b0;
+    endtask
+
+    task do_halt(wfec_tb_record record);
+      logic [31:0] status;
+      logic [31:0] value;
+      logic [PTR_W-1:0] pointer;
+      longint unsigned start;
+      pointer = PTR_W'(record.num[1]);
+
+      // halted, then drained
+      start   = cycle;
+      forever begin
+        bus.read_ok(REG_STATUS, status);
+        if (status[ST_HALTED] && !status[ST_BUSY]) break;
+        if (cycle - start > wait_limit) begin
+          fail($sformatf(
+               "STATUS %h %0d cycles into the wait for the halt (scenario line %0d), halted and idle expected",
+               status,
+               wait_limit,
+               record.line
+               ));
+          report_state();
+          hung = 1'b1;
+          return;
+        end
+        repeat (16) @(posedge i_clk);
+      end
+
+      bus.read_ok(REG_CPL_TAIL, value);
+      check_eq(value, 32'(pointer), "CPL_TAIL after the halt");
+      check_eq(cpl_head, pointer, "records consumed before the halt");
+      bus.read_ok(REG_FATAL_INFO, value);
+      check_eq(value, (32'(pointer) << 8) | 32'(record.num[0]), "FATAL_INFO after the halt");
+      bus.read_ok(REG_FATAL_ADDR, value);
+      check_eq(value, record.num[2], "FATAL_ADDR after the halt");
+      bus.read_ok(REG_IRQ_STATUS, value);
+      check(value[IRQ_BIT_FATAL], $sformatf("IRQ_STATUS %h after the halt, fatal expected", value));
+      @(posedge i_clk);
+      check_eq(i_irq, |(value[2:0] & irq_enable[2:0]), $sformatf(
+               "o_irq with IRQ_STATUS %h and IRQ_ENABLE %h", value, irq_enable));
+
+      bus.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_BIT_FATAL);
+      bus.read_ok(REG_IRQ_STATUS, value);
+      check(!value[IRQ_BIT_FATAL], $sformatf("IRQ_STATUS %h after writing 1 to the fatal bit", value
+            ));
+      @(posedge i_clk);
+      check_eq(i_irq, |(value[2:0] & irq_enable[2:0]), $sformatf(
+               "o_irq after the fatal clear, IRQ_STATUS %h and IRQ_ENABLE %h", value, irq_enable));
+      bus.read_ok(REG_STATUS, status);
+      check(status[ST_HALTED] && !status[ST_BUSY], $sformatf(
+            "STATUS %h after the fatal clear, halted and idle expected", status));
+      note($sformatf(
+           "halt checked: cause %0d, pointer %h, address %h", record.num[0], pointer, record.num[2]
+           ));
+      fatal_held   = 1'b0;
+      halt_checked = 1'b1;
     endtask
 
     task do_out(wfec_tb_record record);
@@ -301,7 +433,7 @@ module wfec_tb_runner
       while (!consumer_stop) begin
         if (irq_mode) begin
           @(posedge i_clk);
-          if (!i_irq) continue;
+          if (!i_irq || fatal_held || miss_expected) continue;
         end else begin
           repeat (poll_interval) @(posedge i_clk);
         end
@@ -332,17 +464,19 @@ module wfec_tb_runner
       if (distance == 0) begin
         if (!irq_mode) return;
         bus.read_ok(REG_IRQ_STATUS, status);
-        if (status[IRQ_FATAL]) begin
+        if (status[IRQ_BIT_FATAL] && halt_expected && !halt_checked) begin
+          // the halt record checks and clears it
+          fatal_held = 1'b1;
+        end else if (status[IRQ_BIT_FATAL]) begin
           bus.read_ok(REG_FATAL_INFO, info);
           bus.read_ok(REG_FATAL_ADDR, addr);
           fail($sformatf(
                "engine halted: cause %0d, pointer %h, address %h", info[3:0], info[16:8], addr));
-          bus.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_FATAL);
+          bus.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_BIT_FATAL);
           halted = 1'b1;
-        end else if (status[IRQ_ABORT_MISS]) begin
-          note("abort miss reported");
-          bus.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_ABORT_MISS);
-        end else if (!status[IRQ_CPL]) begin
+        end else if (status[IRQ_BIT_MISS]) begin
+          if (!miss_expected) claim_miss(status);
+        end else if (!status[IRQ_BIT_PENDING]) begin
           spurious++;
           if (spurious == 1000) fail($sformatf("o_irq stays high with IRQ_STATUS %h", status));
         end
@@ -354,7 +488,7 @@ module wfec_tb_runner
         int unsigned slot;
         logic [31:0] base;
         slot = int'(cpl_head) & (ring_size() - 1);
-        base = cpl_base + CPL_BYTES * slot;
+        base = cpl_base + RECORD_BYTES * slot;
         board.compare_cpl(slot, wfec_tb_top.u_axi.read_word(base), wfec_tb_top.u_axi.read_word(
                           base + 4), wfec_tb_top.u_axi.read_word(base + 8),
                           wfec_tb_top.u_axi.read_word(base + 12));
@@ -365,6 +499,14 @@ module wfec_tb_runner
 
       // o_irq is registered, so it still shows the old level in the next cycle
       if (irq_mode) repeat (2) @(posedge i_clk);
+    endtask
+
+    // a miss that no ABORT write of the scenario can explain fails
+    task claim_miss(logic [31:0] status);
+      if (open_aborts > 0)
+        note($sformatf("abort miss after an abort of a job in flight, IRQ_STATUS %h", status));
+      else fail($sformatf("IRQ_STATUS %h: abort miss with no abort that may miss", status));
+      bus.write_ok(REG_IRQ_STATUS, 32'h1 << IRQ_BIT_MISS);
     endtask
 
     task throughput_monitor();
@@ -395,8 +537,14 @@ module wfec_tb_runner
       bus.read_ok(REG_CPL_TAIL, tail);
       check_eq(tail, 32'(cpl_head), "CPL_TAIL at the end (extra completions?)");
       bus.read_ok(REG_STATUS, status);
-      check(!status[1], $sformatf("STATUS %h: still busy at the end", status));
-      check(!status[2], $sformatf("STATUS %h: halted at the end", status));
+      check(!status[ST_BUSY], $sformatf("STATUS %h: still busy at the end", status));
+      if (halt_expected)
+        check(status[ST_HALTED] && halt_checked, $sformatf(
+              "STATUS %h: the expected halt was not checked", status));
+      else check(!status[ST_HALTED], $sformatf("STATUS %h: halted at the end", status));
+      bus.read_ok(REG_IRQ_STATUS, status);
+      check(!status[IRQ_BIT_FATAL], $sformatf("IRQ_STATUS %h: fatal event at the end", status));
+      if (status[IRQ_BIT_MISS]) claim_miss(status);
       note($sformatf(
            "%0d completions and %0d output regions checked", board.compared, board.out_regions));
 

@@ -12,6 +12,8 @@ ERR_NONE, ERR_BUS, ERR_PARITY, ERR_ILLEGAL, ERR_WDOG, ERR_ABORT = range(6)
 CLIENT_DESC, CLIENT_LOAD, CLIENT_HARQ_RD, CLIENT_CPL, CLIENT_OUT, \
     CLIENT_HARQ_WR = range(6)
 GRP_DMA, GRP_DMA_WR = 8, 9
+FATAL_CPL_WRITE, FATAL_BUS_HANG = 1, 2
+RECORD_BYTES = 16
 BEAT_BYTES = 8
 
 
@@ -55,6 +57,17 @@ def ring_slot(count, ring_log2):
     """Ring index and phase bit of the record written at pointer count."""
     pointer = count % (1 << (ring_log2 + 1))
     return pointer & ((1 << ring_log2) - 1), 1 - (pointer >> ring_log2)
+
+
+def completion_write_halt(count, ring_log2, cpl_base):
+    """FATAL_INFO and FATAL_ADDR after the record at pointer count fails.
+
+    Records are written in ring order, so CPL_TAIL stays at the failed
+    record, which is the first job without a completion.
+    """
+    pointer = count % (1 << (ring_log2 + 1))
+    slot = pointer & ((1 << ring_log2) - 1)
+    return FATAL_CPL_WRITE | pointer << 8, cpl_base + RECORD_BYTES * slot
 
 
 def run_job(words, memory):
