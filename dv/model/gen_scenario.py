@@ -391,11 +391,11 @@ def generate(case, name='case'):
             lo = desc_base + 32 * slot
             job.error_range = ('read', lo, lo + 32, resp)
         elif client == 'cpl':
-            if job.index != len(jobs) - 1 or job.scope != 'case':
+            if job.index != len(jobs) - 1 or job.scope == 'job':
                 raise ValueError('a completion bus error halts the engine, '
-                                 'so it must be on the last job and hold for '
-                                 'the case')
-            if job.index >= ring:
+                                 'so it must be on the last job and hold '
+                                 'from that job on')
+            if job.index >= ring and job.scope == 'case':
                 raise ValueError(f'job {job.index}: completion slot {slot} '
                                  'is reused, so its error range would halt '
                                  'an earlier job')
