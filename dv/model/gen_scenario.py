@@ -393,8 +393,8 @@ def generate(case, name='case'):
         elif client == 'cpl':
             if job.index != len(jobs) - 1 or job.scope == 'job':
                 raise ValueError('a completion bus error halts the engine, '
-                                 'so it must be on the last job and hold '
-                                 'from that job on')
+                                 'so it must be on the last job and hold for '
+                                 'the case or onward')
             if job.index >= ring and job.scope == 'case':
                 raise ValueError(f'job {job.index}: completion slot {slot} '
                                  'is reused, so its error range would halt '
