@@ -725,8 +725,10 @@ Abort
 
 A write to ``ABORT`` names a ring index. If a fetched job with that index has
 not yet formed its completion record, it stops with code 5. Otherwise
-``IRQ_STATUS[2]`` (abort miss) is set and no job changes. Because the number of
-jobs in flight never exceeds the ring size, at most one job matches.
+``IRQ_STATUS[2]`` (abort miss) is set in the cycle after the APB access that
+wrote ``ABORT``, so a read that follows the write sees it, and no job changes.
+Because the number of jobs in flight never exceeds the ring size, at most one
+job matches.
 
 The step in ``err_detail`` of an abort or watchdog record is the last step the
 job entered. A job that has finished a step and waits for the next one, for
@@ -761,6 +763,10 @@ still advances ``CPL_TAIL`` if it succeeds, and the pointer in ``FATAL_INFO`` is
 updated when the engine has drained. No further completion records are
 written. Once drained the engine is not busy, and a ``RING_SIZE`` write restarts
 it. A slave that never responds keeps the engine busy until reset.
+
+A job stopped by a halt gets no completion record, and its output and HARQ
+buffers may hold any mix of old and new bytes. Firmware must run such jobs
+again. Jobs with a record written before the halt are complete.
 
 Recovery
 ~~~~~~~~
