@@ -104,7 +104,7 @@ Results
 -------
 
 The figures below are from one run of ``make coverage JOBS=2`` on this tree,
-in 456 s on a machine shared with other jobs. Every run passed and left data.
+in 668 s on a machine shared with layout runs. Every run passed and left data.
 The figures change with the RTL and the tests, so the printout of the latest
 run is the reference.
 
@@ -119,12 +119,13 @@ file                        lines  line %  branches  branch %
 ``wfec_ctrl_regs.sv``         117   100.0        32     100.0
 ``wfec_ctrl_seq.sv``          213   100.0        60      98.3
 ``wfec_dma.sv``                 3   100.0         2     100.0
-``wfec_dma_arb.sv``            24   100.0        10     100.0
+``wfec_dma_addr.sv``           24   100.0        10     100.0
+``wfec_dma_fifo.sv``            6   100.0         0         -
 ``wfec_dma_rd.sv``             16   100.0         6     100.0
-``wfec_dma_rdc.sv``            60   100.0        24     100.0
+``wfec_dma_rdc.sv``            57   100.0        24     100.0
 ``wfec_dma_split.sv``          18   100.0        10     100.0
-``wfec_dma_wr.sv``             21   100.0        10     100.0
-``wfec_dma_wrc.sv``            63   100.0        20     100.0
+``wfec_dma_wr.sv``             21   100.0        12     100.0
+``wfec_dma_wrc.sv``            68   100.0        22     100.0
 ``wfec_enc.sv``               246    98.4        94      93.6
 ``wfec_enc_circ.sv``           51   100.0         0         -
 ``wfec_enc_trellis.sv``        64   100.0        12     100.0
@@ -135,14 +136,14 @@ file                        lines  line %  branches  branch %
 ``wfec_iter_pack.sv``          79   100.0        24     100.0
 ``wfec_iter_step.sv``          71   100.0        22     100.0
 ``wfec_llr_buf.sv``            32   100.0         2     100.0
-``wfec_out_client.sv``         61   100.0        30      93.3
+``wfec_out_client.sv``         69   100.0        30     100.0
 ``wfec_ram_2p.sv``              6   100.0         4     100.0
 ``wfec_ram_sp.sv``              6   100.0         4     100.0
 ``wfec_ram_tile.sv``           10   100.0         2     100.0
-``wfec_ratedm.sv``            168    94.6        64      98.4
+``wfec_ratedm.sv``            160    98.1        60      98.3
 ``wfec_ratedm_client.sv``      31   100.0        18     100.0
 ``wfec_ratedm_grp.sv``         35   100.0        14     100.0
-``wfec_ratedm_out.sv``        156    98.7        72      97.2
+``wfec_ratedm_out.sv``        162    98.8        74      98.6
 ``wfec_ratedm_raw.sv``         71   100.0        26     100.0
 ``wfec_ratedm_read.sv``       167    98.8        60      98.3
 ``wfec_ratedm_trk.sv``        168   100.0        40     100.0
@@ -155,11 +156,10 @@ file                        lines  line %  branches  branch %
 ``wfec_vit_best.sv``           43   100.0        12     100.0
 ``wfec_vit_wb.sv``             18   100.0         8     100.0
 ==========================  =====  ======  ========  ========
-total                        3479    99.5      1130      98.5
+total                        3493    99.7      1132      98.8
 ==========================  =====  ======  ========  ========
 
-Of the 142 functional points, 141 were hit. The unhit point is listed under
-`Unhit cover points`_.
+Every one of the 142 functional points was hit.
 
 The lines that never ran are these:
 
@@ -168,10 +168,7 @@ file                        code that never ran
 ==========================  ==================================================
 ``wfec_enc.sv``             a stop of an encode job, and an LLR parity error
                             that ends it
-``wfec_ratedm.sv``          an LLR parity error at a stop, and a DMA buffer
-                            parity error reported only at the end of a read
-                            (in the tests a bad word always arrives first as
-                            an error beat)
+``wfec_ratedm.sv``          an LLR parity error at a stop
 ``wfec_ratedm_out.sv``      an LLR parity error on an output chunk at a stop
 ``wfec_ratedm_read.sv``     an LLR parity error in a word read for output
 ==========================  ==================================================
@@ -179,22 +176,10 @@ file                        code that never ran
 Unhit cover points
 ------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - point
-     - reason
-   * - ``wfec_ratedm_out.wfec_ratedm_out_cov_harq_none``
-     - A job with ``harq_en`` must be stopped after its write-back starts and
-       before its first HARQ write request is taken. ``builtin_err_harq_stop``
-       stops a K = 40 HARQ job by ``ABORT`` and by the watchdog, each swept
-       cycle by cycle from 40 cycles before its first write burst to its
-       first HARQ burst. Every stop in an earlier cycle was reported in the
-       execute step, and every stop in a later one in the write-back step with
-       ``harq_written`` 1, even where no HARQ burst had yet appeared on AW. No
-       cycle is left between the two, so the point cannot be reached from the
-       ports by a stop of that job.
+No point was left unhit in the latest run. The last one to be reached,
+the HARQ write-back stopped before its first burst in ``wfec_ratedm_out``, is
+hit by ``builtin_err_harq_stop``, which sweeps an abort and a watchdog stop
+cycle by cycle over the start of a HARQ job's write-back.
 
 Exclusions
 ----------
