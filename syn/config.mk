@@ -39,6 +39,14 @@ export DESIGN_NAME = wfec_$(WFEC_PNR)
 export DESIGN_NICKNAME = wfec_$(WFEC_PNR)
 endif
 
+# The repair after global routing stops wfec_siso with GRT-0183 (heap underflow during 3D maze
+# routing), an OpenROAD fault of this release in the incremental router. wfec_siso has +0.42 ns
+# after clock-tree synthesis, so its global route runs without that repair and the final timing
+# report shows what it costs.
+ifeq ($(WFEC_PNR),siso)
+export SKIP_INCREMENTAL_REPAIR = 1
+endif
+
 # reduced size of the LLR and extrinsic RAMs in the rest run, still large enough for macros
 WFEC_REST_KMAX = 2048
 
