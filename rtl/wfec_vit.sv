@@ -73,6 +73,7 @@ module wfec_vit
   logic llr_err;
   logic [3:0] llr_err_group;
   logic surv_err;
+  logic acs_run;
   logic acs_en;
   logic fetch;
   logic [STEP_W-1:0] fetch_step;
@@ -225,9 +226,24 @@ module wfec_vit
   logic [LLR_RAMS-1:0][LLR_W-1:0] llr_r;
   logic [LLR_RAMS-1:0] llr_rerr_r;
 
-  assign fetch_step = (state_r == VIT_PREP) ? '0 : step_r + STEP_W'(1);
-  assign fetch = group_r == '0 && !abort &&
-      (state_r == VIT_PREP || (state_r == VIT_RUN && step_r != last_step_r));
+  // The request is decided a cycle ahead from the sequencer's next state, so the port is driven
+  // from flops and the abort gate alone.
+  logic fetch_due_r;
+  logic [STEP_W-1:0] fetch_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_due_r  <= 1'b0;
+      fetch_step_r <= STEP_W'(1);
+    end else begin
+      fetch_due_r <= group_nxt == '0 &&
+          (state_nxt == VIT_PREP || (state_nxt == VIT_RUN && step_nxt != last_step_r));
+      fetch_step_r <= (state_nxt == VIT_PREP) ? '0 : step_nxt + STEP_W'(1);
+    end
+  end
+
+  assign fetch_step = fetch_step_r;
+  assign fetch = fetch_due_r && !abort;
 
   always_comb begin
     o_buf_req = '0;
@@ -273,34 +289,52 @@ module wfec_vit
   assign llr_err = llr_valid_r && busy && llr_rerr_r != '0;
 
   // path metrics and acs
+  // The acs and the search select their group a cycle ahead. Their select comes from a flop that
+  // counts one group ahead, which is exact in every cycle that comes before an acs or search cycle.
+  logic [GROUP_W-1:0] group_ahead_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_ahead_r <= GROUP_W'(1);
+    end else begin
+      group_ahead_r <= group_nxt + GROUP_W'(1);
+    end
+  end
+
   logic [DEC_W-1:0] dec;
   logic [CC_STATES-1:0][PM_W-1:0] metric;
   logic [CC_STATES-1:0][STATE_W-1:0] tag;
+  logic [CC_ACS-1:0][PM_W-1:0] group_metric;
   logic [CC_ACS-1:0][PM_W-1:0] acs_diff;
   logic [2:0][STATE_W:0] gen;
 
-  assign acs_en = (state_r == VIT_RUN) && !abort;
-  assign gen[0] = i_job.g0;
-  assign gen[1] = i_job.g1;
-  assign gen[2] = i_job.cc_rate ? i_job.g2 : '0;
+  // The abort stays out of the acs enable, which reaches every metric flop. A step taken in the
+  // cycle of an abort is never read, because the next job clears the metrics.
+  assign acs_run = state_r == VIT_RUN;
+  assign acs_en  = acs_run && !abort;
+  assign gen[0]  = i_job.g0;
+  assign gen[1]  = i_job.g1;
+  assign gen[2]  = i_job.cc_rate ? i_job.g2 : '0;
 
   wfec_vit_acs #(
       .STATE_W(STATE_W),
       .UNITS  (CC_ACS)
   ) u_acs (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (i_start && state_r == VIT_IDLE),
-      .i_gen       (gen),
-      .i_bm_load   (llr_valid_r && busy),
-      .i_llr       (llr_r),
-      .i_acs       (acs_en),
-      .i_group     (group_r),
-      .i_first_step(first_step_r),
-      .o_dec       (dec),
-      .o_metric    (metric),
-      .o_tag       (tag),
-      .o_diff      (acs_diff)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (i_start && state_r == VIT_IDLE),
+      .i_gen         (gen),
+      .i_bm_load     (llr_valid_r && busy),
+      .i_llr         (llr_r),
+      .i_acs         (acs_run),
+      .i_group       (group_r),
+      .i_next_group  (group_ahead_r),
+      .i_first_step  (first_step_r),
+      .o_dec         (dec),
+      .o_metric      (metric),
+      .o_tag         (tag),
+      .o_group_metric(group_metric),
+      .o_diff        (acs_diff)
   );
 
   // best state and best biting state, after every pass
@@ -308,17 +342,17 @@ module wfec_vit
       .STATE_W(STATE_W),
       .UNITS  (CC_ACS)
   ) u_best (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (state_r == VIT_SEARCH && feeding_r),
-      .i_group     (group_r),
-      .i_metric    (metric),
-      .i_tag       (tag),
-      .o_done      (best_done),
-      .o_best      (best_state),
-      .o_best_bites(best_bites),
-      .o_bite_any  (bite_any),
-      .o_bite_state(bite_state)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (state_r == VIT_SEARCH && feeding_r),
+      .i_group       (group_r),
+      .i_group_metric(group_metric),
+      .i_tag         (tag),
+      .o_done        (best_done),
+      .o_best        (best_state),
+      .o_best_bites  (best_bites),
+      .o_bite_any    (bite_any),
+      .o_bite_state  (bite_state)
   );
 
   // survivor RAM, decisions registered before the write
@@ -475,7 +509,7 @@ module wfec_vit
   assign o_result = o_done ? result_r : '0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_job, acs_diff};
+  assign unused_inputs = ^{i_job, acs_diff, metric};
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == VIT_IDLE);
@@ -494,7 +528,18 @@ module wfec_vit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    word_valid_r && tb_read |-> proc_step_r == rd_step_r + STEP_W'(3));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   fetch_due_r == (group_r == '0 &&
+                   (state_r == VIT_PREP || (state_r == VIT_RUN && step_r != last_step_r))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   fetch_step_r == ((state_r == VIT_PREP) ? '0 : step_r + STEP_W'(1)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_r <= HI_W'(4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r inside {VIT_PREP, VIT_RUN} || (state_r == VIT_SEARCH && feeding_r) |->
+                   group_nxt == group_ahead_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == VIT_SEARCH && feeding_r |->
+                   group_metric == metric[int'(group_r)*CC_ACS+:CC_ACS]);
 
   // best survivor bites, per pass
   logic search_end;

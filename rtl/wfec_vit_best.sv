@@ -9,10 +9,10 @@ module wfec_vit_best
     input logic i_clk,
     input logic i_rst_n,
 
-    // one group of old metrics a cycle, groups in increasing order
+    // one group of old metrics a cycle, groups in increasing order, metrics of the group only
     input logic                            i_valid,
     input logic [GROUP_W-1:0]              i_group,
-    input logic [ STATES-1:0][   PM_W-1:0] i_metric,
+    input logic [  UNITS-1:0][   PM_W-1:0] i_group_metric,
     input logic [ STATES-1:0][STATE_W-1:0] i_tag,
 
     output logic               o_done,
@@ -55,7 +55,7 @@ module wfec_vit_best
     for (int unit = 0; unit < UNITS; unit++) begin
       logic [STATE_W-1:0] state;
       state = {i_group, UNIT_W'(unit)};
-      leaf[unit].metric = i_metric[state];
+      leaf[unit].metric = i_group_metric[unit];
       leaf[unit].state = state;
       leaf[unit].bites = (i_tag[state] == state);
     end

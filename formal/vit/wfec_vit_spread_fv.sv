@@ -47,25 +47,28 @@ module wfec_vit_spread_fv
   logic [UNITS-1:0] dec;
   logic [STATES-1:0][PM_W-1:0] metric;
   logic [STATES-1:0][STATE_W-1:0] tag;
+  logic [UNITS-1:0][PM_W-1:0] group_metric;
   logic [UNITS-1:0][PM_W-1:0] diff;
 
   wfec_vit_acs #(
       .STATE_W(STATE_W),
       .UNITS  (UNITS)
   ) u_acs (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (!i_rst_n),
-      .i_gen       (i_gen),
-      .i_bm_load   (!i_rst_n || group_r == LAST_GROUP),
-      .i_llr       (i_llr),
-      .i_acs       (i_rst_n),
-      .i_group     (group_r),
-      .i_first_step(i_first_step),
-      .o_dec       (dec),
-      .o_metric    (metric),
-      .o_tag       (tag),
-      .o_diff      (diff)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (!i_rst_n),
+      .i_gen         (i_gen),
+      .i_bm_load     (!i_rst_n || group_r == LAST_GROUP),
+      .i_llr         (i_llr),
+      .i_acs         (i_rst_n),
+      .i_group       (group_r),
+      .i_next_group  (i_rst_n ? group_r + GROUP_W'(1) : '0),
+      .i_first_step  (i_first_step),
+      .o_dec         (dec),
+      .o_metric      (metric),
+      .o_tag         (tag),
+      .o_group_metric(group_metric),
+      .o_diff        (diff)
   );
 
   // States that agree in their oldest p bits share an ancestor p steps back, so they lie within
@@ -114,6 +117,6 @@ module wfec_vit_spread_fv
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{dec, tag};
+  assign unused_outputs = ^{dec, tag, group_metric};
 
 endmodule
