@@ -294,6 +294,17 @@ state and the best biting state after each pass. Traceback runs one step a
 cycle through the survivor RAM into one of two output buffers, so a job's
 write-back overlaps the next job's decoding.
 
+The add-compare-select units take the 64 old metrics of their group, and the
+eight branch metrics permuted by the group's code bits, from registers loaded
+in the cycle before. These registers are selected by a flop that runs one
+group ahead of the sequencer, so no group decode lies on the compare path and
+no cycle is added. When the banks turn over, group 0 follows, and its old
+metrics are taken from the new bank, which the last group does not write. The
+best-state search reads the same 64 registers. The LLR request is decided a
+cycle ahead and reaches the buffer port from flops through the abort gate. The
+abort does not gate the metric updates, because nothing the units hold after
+an abort is read before the next job clears or rewrites it.
+
 Both hard-decision write-backs, of the Viterbi decoder (``wfec_vit_wb``) and of
 the turbo decoder (``wfec_iter_pack``), hand their beats to one output client,
 ``wfec_out_client``. It holds the request until the DMA takes it, passes beats
