@@ -107,6 +107,8 @@ module wfec_vit_spread_fv
           assert ($signed(PM_W'(metric[i] - metric[j])) >= -$signed(PM_W'(pair_bound(i, j))));
         end
       end
+      // the group metrics, selected a cycle ahead, are those of the running group
+      assert (group_metric == metric[int'(group_r)*UNITS+:UNITS]);
 `endif
       assert (high - low <= WIDE_W'(SPREAD_MAX));
       for (int unit = 0; unit < UNITS; unit++) begin
