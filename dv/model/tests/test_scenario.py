@@ -279,3 +279,37 @@ def test_attempt_after_partial_write_error():
     recs = records(generate({'jobs': jobs}))
     words = [int(r[2], 16) for r in recs if r[0] == 'cpl']
     assert [(w >> 12) & 15 for w in words] == [0, 1, 0]
+
+
+CPL_ERROR = {
+    'seed': 7, 'ring_log2': 1,
+    'jobs': [
+        {'op': 'TC_DEC', 'k': 40, 'e': 132, 'max_iter': 2},
+        {'op': 'TC_DEC', 'k': 40, 'e': 132, 'max_iter': 2},
+        {'op': 'CC_DEC', 'k': 40, 'e': 120, 'max_iter': 1,
+         'bus_error': {'client': 'cpl', 'resp': 2, 'scope': 'onward'}}]}
+
+
+def test_completion_write_halt():
+    recs = records(generate(CPL_ERROR))
+    halts = [r for r in recs if r[0] == 'halt']
+    assert len(halts) == 1
+    cause, pointer, addr = (int(v, 16) for v in halts[0][1:])
+    assert cause == 1 and pointer == 2
+    # cfg: ring size, descriptor base, completion base
+    cpl_base = int(next(r for r in recs if r[0] == 'cfg')[3], 16)
+    assert addr == cpl_base + 16 * (pointer % 2)
+    # the halted job's output is checked only after the halt is seen
+    order = [r[0] for r in recs]
+    assert order[order.index('halt') + 1:] == ['out']
+
+
+def test_abort_miss_rules():
+    base = {'seed': 3, 'ring_log2': 2,
+            'jobs': [{'op': 'CC_DEC', 'k': 40, 'e': 120, 'max_iter': 1}]}
+    recs = records(generate({**base, 'abort_misses': [[3, 10]]}))
+    assert ['abort', '3', 'a'] in recs
+    with pytest.raises(ValueError):
+        generate({**base, 'abort_misses': [[0, 10]]})
+    with pytest.raises(ValueError):
+        generate({**base, 'abort_misses': [[4, 10]]})
