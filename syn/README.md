@@ -30,7 +30,11 @@ port delays as the units.
 | corners | slow (1.08 V, 125 C), fast (1.32 V, -40 C; SRAM -55 C) |
 | hold repair margin | 0.2 ns |
 
-The layout runs carry no timing exception. The report of the synthesized netlist in `sta.tcl`
+The layout runs carry no timing exception. The `wfec_siso` run skips the flow's
+repair after global routing (`SKIP_INCREMENTAL_REPAIR`), because that repair
+stopped with GRT-0183 (heap underflow during 3D maze routing), a fault of the
+installed OpenROAD's incremental router. Its timing after routing is reported
+without that repair. The report of the synthesized netlist in `sta.tcl`
 also times the data paths with a false path from `i_rst_n`, because the reset net is still
 unbuffered at that point. That exception is never read by a layout run.
 
