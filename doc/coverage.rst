@@ -103,8 +103,8 @@ Cover points.
 Results
 -------
 
-The figures below are from one run of ``make coverage JOBS=2`` on this tree,
-in 668 s on a machine shared with layout runs. Every run passed and left data.
+The figures below are from the ``make coverage`` step of one ``.ci/run`` on this tree,
+in 277 s on a machine shared with layout runs. Every run passed and left data.
 The figures change with the RTL and the tests, so the printout of the latest
 run is the reference.
 
@@ -151,12 +151,12 @@ file                        lines  line %  branches  branch %
 ``wfec_siso.sv``              145   100.0        56     100.0
 ``wfec_siso_acs.sv``           28   100.0         4     100.0
 ``wfec_siso_extr.sv``          66   100.0         8     100.0
-``wfec_vit.sv``               170   100.0        70     100.0
-``wfec_vit_acs.sv``            67   100.0        20     100.0
+``wfec_vit.sv``               181   100.0        74     100.0
+``wfec_vit_acs.sv``            83    98.8        26      96.2
 ``wfec_vit_best.sv``           43   100.0        12     100.0
 ``wfec_vit_wb.sv``             18   100.0         8     100.0
 ==========================  =====  ======  ========  ========
-total                        3493    99.7      1132      98.8
+total                        3520    99.7      1142      98.7
 ==========================  =====  ======  ========  ========
 
 Every one of the 142 functional points was hit.
@@ -171,6 +171,11 @@ file                        code that never ran
 ``wfec_ratedm.sv``          an LLR parity error at a stop
 ``wfec_ratedm_out.sv``      an LLR parity error on an output chunk at a stop
 ``wfec_ratedm_read.sv``     an LLR parity error in a word read for output
+``wfec_vit_acs.sv``         the turnover bypass from the ACS outputs into the
+                            first group's metrics, which only a last group
+                            that produces first-group states needs; at 256
+                            states it never does, and the 8-state proof in
+                            ``formal/vit`` uses it
 ==========================  ==================================================
 
 Unhit cover points
