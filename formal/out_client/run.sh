@@ -24,7 +24,7 @@ step() {
 
 # miter of the original and one mutated copy, a proof by k-induction or a bounded search
 solve() {
-  local name="$1" mutant="$2" mode="$3" depth="$4"
+  local name="$1" mutant="$2" mode="$3" depth="$4" defines="${5:-}"
   local dir="${build}/${name}"
   rm -rf "${dir}"
   mkdir -p "${dir}"
@@ -39,7 +39,7 @@ depth ${depth}
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS wfec_pkg.sv ${unit}.sv ${unit}_${row}.sv ${unit}_miter.sv --top ${unit}_miter
+read_slang -DSYNTHESIS ${defines} wfec_pkg.sv ${unit}.sv ${unit}_${row}.sv ${unit}_miter.sv --top ${unit}_miter
 prep -top ${unit}_miter
 
 [files]
@@ -65,7 +65,7 @@ if ! grep -q 'DONE (PASS' "${build}/proof.log"; then
 fi
 
 # The same miter must catch a fault that reaches err_detail, here the response dropped where it
-# is loaded.
+# is loaded. The state checks are left out of this run, so the first failure is at the outputs.
 step "miter check on a visible fault"
 sed 's/^\( *resp_nxt *\)= i_out_resp;/\1= '"'"'0;/' "${build}/src/${unit}_${row}.sv" \
   > "${build}/src/${unit}_${row}_control.sv"
@@ -73,7 +73,7 @@ if cmp -s "${build}/src/${unit}_${row}.sv" "${build}/src/${unit}_${row}_control.
   echo "out_client: the visible fault was not applied"
   exit 1
 fi
-solve control "${build}/src/${unit}_${row}_control.sv" bmc 8
+solve control "${build}/src/${unit}_${row}_control.sv" bmc 8 -DWFEC_MITER_OUTPUTS_ONLY
 output_line=$(grep -n 'assert (gold == mutant)' "${here}/${unit}_miter.sv" | cut -d: -f1)
 if ! grep -q 'DONE (FAIL' "${build}/control.log" ||
   ! grep -q "failed assertion .*_miter.sv:${output_line}\." "${build}/control.log"; then

@@ -14,7 +14,8 @@ module wfec_out_client_miter
     input logic              i_out_beat_ready,
     input logic              i_out_done,
     input logic              i_out_err,
-    input logic [       1:0] i_out_resp
+    input logic [       1:0] i_out_resp,
+    input logic              i_out_parity
 );
 
   typedef struct packed {
@@ -59,6 +60,7 @@ module wfec_out_client_miter
       .i_out_done      (i_out_done),
       .i_out_err       (i_out_err),
       .i_out_resp      (i_out_resp),
+      .i_out_parity    (i_out_parity),
       .o_out_flush     (gold.out_flush)
   );
 
@@ -87,6 +89,7 @@ module wfec_out_client_miter
       .i_out_done      (i_out_done),
       .i_out_err       (i_out_err),
       .i_out_resp      (i_out_resp),
+      .i_out_parity    (i_out_parity),
       .o_out_flush     (mutant.out_flush)
   );
 
@@ -105,12 +108,14 @@ module wfec_out_client_miter
       assume (u_gold.flush_pending_r == u_mutant.flush_pending_r);
       assume (u_gold.parity_r == u_mutant.parity_r);
       assume (u_gold.bus_err_r == u_mutant.bus_err_r);
+      assume (u_gold.buf_parity_r == u_mutant.buf_parity_r);
       assume (u_gold.resp_r == u_mutant.resp_r);
       assume (u_gold.k_r == u_mutant.k_r);
       assume (u_gold.out_addr_r == u_mutant.out_addr_r);
     end
   end
 
+`ifndef WFEC_MITER_OUTPUTS_ONLY
   // same state, and the same response wherever it is read
   always_comb begin
     if (!init_r) begin
@@ -118,11 +123,13 @@ module wfec_out_client_miter
       assert (u_gold.flush_pending_r == u_mutant.flush_pending_r);
       assert (u_gold.parity_r == u_mutant.parity_r);
       assert (u_gold.bus_err_r == u_mutant.bus_err_r);
+      assert (u_gold.buf_parity_r == u_mutant.buf_parity_r);
       assert (u_gold.k_r == u_mutant.k_r);
       assert (u_gold.out_addr_r == u_mutant.out_addr_r);
       if (u_gold.state_r == WB_DONE) assert (u_gold.resp_r == u_mutant.resp_r);
     end
   end
+`endif
 
   // every output
   always_comb begin

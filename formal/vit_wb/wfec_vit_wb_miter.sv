@@ -11,7 +11,8 @@ module wfec_vit_wb_miter
     input logic               i_out_beat_ready,
     input logic               i_out_done,
     input logic               i_out_err,
-    input logic [        1:0] i_out_resp
+    input logic [        1:0] i_out_resp,
+    input logic               i_out_parity
 );
 
   localparam int unsigned BEAT_W = $clog2(CC_KMAX / AXI_DW + 1);
@@ -49,6 +50,7 @@ module wfec_vit_wb_miter
       .i_out_done      (i_out_done),
       .i_out_err       (i_out_err),
       .i_out_resp      (i_out_resp),
+      .i_out_parity    (i_out_parity),
       .o_out_flush     (gold.out_flush)
   );
 
@@ -78,6 +80,7 @@ module wfec_vit_wb_miter
       .i_out_done      (i_out_done),
       .i_out_err       (i_out_err),
       .i_out_resp      (i_out_resp),
+      .i_out_parity    (i_out_parity),
       .o_out_flush     (mutant.out_flush)
   );
 
@@ -112,6 +115,7 @@ module wfec_vit_wb_miter
       assert (u_gold.u_client.flush_pending_r == u_mutant.u_client.flush_pending_r);
       assert (u_gold.u_client.parity_r == u_mutant.u_client.parity_r);
       assert (u_gold.u_client.bus_err_r == u_mutant.u_client.bus_err_r);
+      assert (u_gold.u_client.buf_parity_r == u_mutant.u_client.buf_parity_r);
       assert (u_gold.u_client.resp_r == u_mutant.u_client.resp_r);
       assert (u_gold.beat_index_r == u_mutant.beat_index_r);
       assert (u_gold.beat_valid_r == u_mutant.beat_valid_r);
