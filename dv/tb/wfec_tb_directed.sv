@@ -13,19 +13,10 @@ module wfec_tb_directed
   localparam logic [31:0] CPL_BASE = 32'h1010_0000;
   localparam int unsigned POLL_LIMIT = 2000;
 
-  // busy bit of STATUS
-  localparam int unsigned ST_BUSY = 1;
-
-  // Expected values are written out here rather than taken from wfec_pkg, so that a wrong
-  // package constant fails a test instead of moving the expectation with it.
-  localparam logic [31:0] ID_RESET = 32'h5746_0100;
-  localparam int unsigned DESCRIPTOR_BYTES = 32;
-  localparam int unsigned RECORD_BYTES = 16;
+  // more values of the interface specification, written out
   localparam logic [2:0] OPCODE_TC_DEC = 3'd0;
   localparam logic [2:0] OPCODE_TC_ENC = 3'd2;
   localparam logic [1:0] CRC_LEN_16 = 2'd1;
-  localparam logic [3:0] CODE_ILLEGAL = 4'd3;
-  localparam logic [3:0] CAUSE_CPL_WRITE = 4'd1;
 
   wfec_tb_rng rng = new(7);
   int unsigned ring_log2 = RING_MAX_LOG2;

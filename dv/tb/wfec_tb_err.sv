@@ -27,32 +27,10 @@ module wfec_tb_err
   localparam int unsigned SHORT = 5;
   localparam int unsigned CATALOG_JOBS = 6;
 
-  localparam int unsigned ST_BUSY = 1;
-  localparam int unsigned ST_HALTED = 2;
-
-  // Expected values are written out here rather than taken from wfec_pkg, so that a wrong
-  // package constant fails a test instead of moving the expectation with it.
-  localparam int unsigned DESCRIPTOR_BYTES = 32;
-  localparam int unsigned RECORD_BYTES = 16;
-  localparam int unsigned IRQ_BIT_FATAL = 1;
-  localparam int unsigned IRQ_BIT_MISS = 2;
-
-  // error codes
-  localparam logic [3:0] CODE_NONE = 4'd0;
-  localparam logic [3:0] CODE_BUS = 4'd1;
-  localparam logic [3:0] CODE_PARITY = 4'd2;
-  localparam logic [3:0] CODE_ILLEGAL = 4'd3;
-  localparam logic [3:0] CODE_WATCHDOG = 4'd4;
-  localparam logic [3:0] CODE_ABORT = 4'd5;
-
-  // bus error clients
+  // bus error clients, as the interface specification gives them
   localparam logic [3:0] CLIENT_DESCRIPTOR = 4'd0;
   localparam logic [3:0] CLIENT_LOAD = 4'd1;
   localparam logic [3:0] CLIENT_OUTPUT = 4'd4;
-
-  // halt causes
-  localparam logic [3:0] CAUSE_CPL_WRITE = 4'd1;
-  localparam logic [3:0] CAUSE_BUS_HANG = 4'd2;
 
   // RAM groups
   localparam int unsigned GROUP_LLR_SYSTEMATIC = 1;

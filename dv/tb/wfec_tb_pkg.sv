@@ -30,6 +30,31 @@ package wfec_tb_pkg;
     if (got !== exp) fail($sformatf("%s: expected %h, got %h", what, exp, got));
   endfunction
 
+  // Values of the interface specification are written out here rather than taken from wfec_pkg,
+  // so that a wrong package constant fails a test instead of moving the expectation with it.
+  localparam logic [31:0] ID_RESET = 32'h5746_0100;
+  localparam int unsigned DESCRIPTOR_BYTES = 32;
+  localparam int unsigned RECORD_BYTES = 16;
+
+  // STATUS and IRQ_STATUS bits
+  localparam int unsigned ST_BUSY = 1;
+  localparam int unsigned ST_HALTED = 2;
+  localparam int unsigned IRQ_BIT_PENDING = 0;
+  localparam int unsigned IRQ_BIT_FATAL = 1;
+  localparam int unsigned IRQ_BIT_MISS = 2;
+
+  // error codes
+  localparam logic [3:0] CODE_NONE = 4'd0;
+  localparam logic [3:0] CODE_BUS = 4'd1;
+  localparam logic [3:0] CODE_PARITY = 4'd2;
+  localparam logic [3:0] CODE_ILLEGAL = 4'd3;
+  localparam logic [3:0] CODE_WATCHDOG = 4'd4;
+  localparam logic [3:0] CODE_ABORT = 4'd5;
+
+  // halt causes
+  localparam logic [3:0] CAUSE_CPL_WRITE = 4'd1;
+  localparam logic [3:0] CAUSE_BUS_HANG = 4'd2;
+
   // xorshift64*, seeded through splitmix64 so that small seeds spread
   class wfec_tb_rng;
     longint unsigned state;

@@ -12,14 +12,6 @@ module wfec_tb_runner
   // the generator puts every buffer that a job may write at or above this address
   localparam logic [31:0] OUTPUT_AREA = 32'h3000_0000;
 
-  // register fields and sizes as the interface specification gives them
-  localparam int unsigned RECORD_BYTES = 16;
-  localparam int unsigned ST_BUSY = 1;
-  localparam int unsigned ST_HALTED = 2;
-  localparam int unsigned IRQ_BIT_PENDING = 0;
-  localparam int unsigned IRQ_BIT_FATAL = 1;
-  localparam int unsigned IRQ_BIT_MISS = 2;
-
   // reads of IRQ_STATUS after an ABORT write that must miss
   localparam int unsigned MISS_READS = 20;
 

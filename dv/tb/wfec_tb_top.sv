@@ -196,7 +196,7 @@ module wfec_tb_top;
     apb.access(1'b0, REG_ID, '0, 4'b0000, data, err, 1'b0);
     check(!apb.last_reset, "first access after reset was cut by a reset");
     check(!err, "first access after reset: unexpected o_pslverr");
-    check_eq(data, 32'h5746_0100, "ID read in the first cycle after reset");
+    check_eq(data, ID_RESET, "ID read in the first cycle after reset");
     check_eq(apb.last_waits, 1, "wait states of the first access after reset");
   endtask
 
