@@ -1,0 +1,2 @@
+rtl/wfec_pkg.sv
+rtl/wfec_dmd_pkg.sv
