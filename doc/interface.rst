@@ -176,7 +176,11 @@ that group stores inverted parity for every unit it writes, and the register
 returns to 0 in the same cycle. A job that later reads such a unit ends with a
 parity error. Writing 0 disarms it. For group 8 the access is the next beat
 pushed into either read buffer, and for group 9 the next beat pushed into the
-output or HARQ write buffer. The completion buffer cannot be armed.
+output or HARQ write buffer. When both write buffers push in the same cycle,
+the output buffer takes the injection and the HARQ word is written with good
+parity. For group 10 the access is the next beat pushed into the completion
+buffer, so that record is not written and the engine halts (see Drain limit
+and halt).
 
 ======  ==================================
 group   RAMs
@@ -190,6 +194,7 @@ group   RAMs
 7       Viterbi survivors
 8       DMA load and HARQ read buffers
 9       DMA output and HARQ write buffers
+10      DMA completion buffer
 ======  ==================================
 
 Accesses that meet

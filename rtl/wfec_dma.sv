@@ -114,7 +114,7 @@ module wfec_dma
     output logic                  o_hwr_burst,
     input  logic                  i_hwr_flush,
 
-    // parity injection into the read buffers or the output and harq write buffers
+    // parity injection into the read buffers or the write buffers
     input  ram_group_e i_inject_group,
     output logic       o_inject_taken
 );
@@ -256,6 +256,7 @@ module wfec_dma
       .o_hwr_burst     (o_hwr_burst),
       .i_hwr_flush     (i_hwr_flush),
       .i_inject        (i_inject_group == GRP_DMA_WR),
+      .i_inject_cpl    (i_inject_group == GRP_CPL),
       .o_inject_taken  (wr_inject_taken)
   );
 

@@ -69,8 +69,9 @@ module wfec_dma_wr
     output logic                  o_hwr_burst,
     input  logic                  i_hwr_flush,
 
-    // parity injection into the output and harq write buffers
+    // parity injection into the output and harq write buffers, or the completion buffer
     input  logic i_inject,
+    input  logic i_inject_cpl,
     output logic o_inject_taken
 );
 
@@ -97,6 +98,7 @@ module wfec_dma_wr
   logic [AXI_DW-1:0] data[CLIENTS];
   logic [CLIENTS-1:0] drop;
   logic [CLIENTS-1:0] inject_taken;
+  logic hwr_inject;
   logic [CLI_W-1:0] grant;
   logic aw_take;
 
@@ -136,7 +138,7 @@ module wfec_dma_wr
       .o_resp        (o_cpl_resp),
       .o_parity      (o_cpl_parity),
       .i_flush       (i_cpl_flush),
-      .i_inject      (1'b0),
+      .i_inject      (i_inject_cpl),
       .o_inject_taken(inject_taken[WR_CPL]),
       .o_burst_valid (burst_valid[WR_CPL]),
       .o_burst_addr  (burst_addr[WR_CPL]),
@@ -198,7 +200,7 @@ module wfec_dma_wr
       .o_resp        (o_hwr_resp),
       .o_parity      (o_hwr_parity),
       .i_flush       (i_hwr_flush),
-      .i_inject      (i_inject),
+      .i_inject      (hwr_inject),
       .o_inject_taken(inject_taken[WR_HWR]),
       .o_burst_valid (burst_valid[WR_HWR]),
       .o_burst_addr  (burst_addr[WR_HWR]),
@@ -212,7 +214,8 @@ module wfec_dma_wr
       .i_resp        (i_bresp)
   );
 
-  // only the output and harq buffers can be armed, so a completion record is never hit
+  // one injection is one word: the output buffer takes it when both buffers push together
+  assign hwr_inject = i_inject && !inject_taken[WR_OUT];
   assign o_inject_taken = inject_taken != '0;
   assign o_hwr_burst = take[WR_HWR];
 
@@ -354,6 +357,7 @@ module wfec_dma_wr
   // responses match what was issued
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> !bq_empty);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> i_bid == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inject_taken));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take |-> !wq_full);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(bq_head) < CLIENTS || bq_empty);
 `endif

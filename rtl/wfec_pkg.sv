@@ -141,7 +141,8 @@ package wfec_pkg;
     GRP_HARD     = 4'd6,
     GRP_SURVIVOR = 4'd7,
     GRP_DMA      = 4'd8,
-    GRP_DMA_WR   = 4'd9
+    GRP_DMA_WR   = 4'd9,
+    GRP_CPL      = 4'd10
   } ram_group_e;
 
   // error detail for bus errors

@@ -54,6 +54,7 @@
 #define WFEC_GRP_SURVIVOR          7u
 #define WFEC_GRP_DMA               8u
 #define WFEC_GRP_DMA_WR            9u
+#define WFEC_GRP_CPL              10u
 
 /* opcodes */
 #define WFEC_OP_TC_DEC             0u

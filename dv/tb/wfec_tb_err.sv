@@ -38,6 +38,7 @@ module wfec_tb_err
   localparam int unsigned GROUP_HARD_DECISIONS = 6;
   localparam int unsigned GROUP_SURVIVORS = 7;
   localparam int unsigned GROUP_DMA_READ = 8;
+  localparam int unsigned GROUP_COMPLETION = 10;
 
   localparam int unsigned STEP_WAITING = 0;
   localparam int unsigned STEP_LOAD = 1;
@@ -89,6 +90,7 @@ module wfec_tb_err
       "builtin_err_wdog_pause":   halts.test_wdog_pause();
       "builtin_err_hang":         halts.test_hang();
       "builtin_err_fatal":        halts.test_fatal();
+      "builtin_err_inject_cpl":   halts.test_inject_cpl();
       "builtin_err_abort":        aborts.test_abort();
       "builtin_err_abort_full":   aborts.test_abort_full();
       "builtin_err_abort_miss":   aborts.test_abort_miss();

@@ -275,4 +275,54 @@ class wfec_tb_err_halts extends wfec_tb_err_firmware;
     wait_record(ptr, "fatal");
     check_clean(ptr, "fatal, job after the restart");
   endtask
+
+  // a completion record whose buffer word has bad parity is never written, so the engine halts
+  task test_inject_cpl();
+    logic [PTR_W-1:0] ptr;
+    logic [PTR_W-1:0] failing;
+    longint unsigned at;
+    logic [31:0] value;
+    string what;
+    what = "completion buffer parity";
+
+    setup(3, 32'h0, 32'h2);
+    recover(SMALL, what);
+    reg_write(REG_ERR_INJECT, 32'(GROUP_COMPLETION));
+    failing = place(MEDIUM);
+    doorbell(at);
+    for (int i = 0; i < WAIT_LIMIT && !i_irq; i++) @(posedge i_clk);
+    check_eq(i_irq, 1'b1, {what, ": o_irq after the dropped record"});
+    for (int i = 0; i < POLL_LIMIT; i++) begin
+      reg_read(REG_STATUS, value);
+      if (value[ST_HALTED] && !value[ST_BUSY]) break;
+      repeat (8) @(posedge i_clk);
+    end
+    check(value[ST_HALTED] && !value[ST_BUSY], $sformatf(
+          "%s: STATUS %h, halted and drained expected", what, value));
+    reg_expect(REG_ERR_INJECT, 32'h0, {what, ": ERR_INJECT after the injection"});
+    reg_expect(REG_IRQ_STATUS, 32'h2, {what, ": IRQ_STATUS"}, 32'h6);
+    reg_expect(REG_FATAL_INFO, (32'(failing) << 8) | CAUSE_CPL_WRITE, {what, ": FATAL_INFO"});
+    reg_expect(REG_FATAL_ADDR, record_addr(failing), {what, ": FATAL_ADDR"});
+    reg_expect(REG_CPL_TAIL, 32'(failing), {what, ": CPL_TAIL"});
+    check_eq(wfec_tb_top.u_axi.read_word(record_addr(failing)), 32'h0, {
+             what, ": record slot of the failing job"});
+
+    // the output is written before the record
+    foreach (catalog[MEDIUM].outs[i]) begin
+      byte unsigned got[$];
+      foreach (catalog[MEDIUM].outs[i].bytes[b])
+      got.push_back(wfec_tb_top.u_axi.read_byte(catalog[MEDIUM].outs[i].num[0] + b));
+      board.compare_bytes(catalog[MEDIUM].outs[i].line, catalog[MEDIUM].outs[i].num[0],
+                          catalog[MEDIUM].outs[i].bytes, got);
+    end
+
+    // RING_SIZE restarts it, and the next jobs decode bit-exactly
+    reg_write(REG_IRQ_STATUS, 32'h2);
+    setup(3, 32'h0);
+    reg_expect(REG_STATUS, 32'h1, {what, ": STATUS after the restart"});
+    recover(MEDIUM, what);
+    post(SMALL, ptr);
+    wait_record(ptr, what);
+    check_clean(ptr, {what, ", job after the restart"});
+  endtask
 endclass
