@@ -283,4 +283,42 @@ package wfec_dmd_pkg;
     logic err;
   } dmd_wr_resp_t;
 
+  // wfec_dmd_trk
+  parameter int unsigned TRK_FRAC_W = 24;
+  parameter int unsigned TRK_POS_W = SIDX_W + TRK_FRAC_W;
+  parameter int unsigned TRK_PHASE_W = 6;
+  parameter int unsigned TRK_PHASES = 1 << TRK_PHASE_W;
+  parameter int unsigned TRK_TAPS = 4;
+  parameter int unsigned TRK_COEF_W = 16;
+  parameter int unsigned TRK_COEF_FRAC = 14;
+  parameter int unsigned TRK_LEAD = 2;
+  parameter int unsigned TRK_WINDOW = 2 * TRK_LEAD + 1;
+  parameter int unsigned TRK_REACH = SBUF_DEPTH;
+  parameter int unsigned TRK_ERR_W = 34;
+  parameter int unsigned TRK_PROP_W = 20;
+  parameter int unsigned TRK_RATE_W = 16;
+  parameter int unsigned TRK_SHIFT_W = 6;
+  parameter int unsigned TRK_SHIFT_OFF = 34;
+  parameter int unsigned LOOP_GAIN_KP_LSB = 0;
+  parameter int unsigned LOOP_GAIN_KI_LSB = 8;
+  parameter int unsigned TRK_CTX_DEPTH = 4;
+  parameter int unsigned TRK_LANE_W = $clog2(SBUF_GROUP);
+
+  typedef logic signed [TRK_COEF_W-1:0] trk_coef_t;
+
+  typedef enum logic [2:0] {
+    TRK_IDLE  = 3'd0,
+    TRK_SPAN  = 3'd1,
+    TRK_REQ   = 3'd2,
+    TRK_ACQ   = 3'd3,
+    TRK_TRACK = 3'd4
+  } trk_state_e;
+
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    logic [TRK_LANE_W-1:0] lane;
+    logic [TRK_PHASE_W-1:0] phase;
+    logic first;
+  } trk_ctx_t;
+
 endpackage
