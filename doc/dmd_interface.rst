@@ -60,9 +60,10 @@ The tracker keeps one pending burst per channel. In every cycle in which
 channel ``burst.ch``. While ``arm[c]`` is high the controller must present
 channel ``c``'s pending burst on ``burst`` at least once every ``CHANNELS``
 cycles, always with the same content. The slot is emptied when ``arm[c]`` is
-low, so the controller withdraws a pending burst by lowering ``arm[c]``. In
-the two cycles that follow ``armed[c]`` or ``late[c]``, ``arm[c]`` is ignored,
-and by then the controller has lowered it or presents its next pending burst.
+low, so the controller withdraws a pending burst by lowering ``arm[c]``.
+``arm[c]`` is ignored in the cycle of ``armed[c]`` or ``late[c]`` and in the
+two cycles after it, and by then the controller has lowered it or presents its
+next pending burst.
 
 A pending burst of channel ``c`` is taken up in a cycle in which all of the
 following hold:
@@ -164,7 +165,7 @@ the burst's copy of ``LOOP_GAIN``, ``rnd(e, s) = e`` for ``s = 0`` and
 * ``P = P + 2**25 + p + V`` (the new ``V``)
 * ``prev = cur``, ``k = k + 1``
 
-The loop runs on every symbol, UW and pilot symbols included. A step of 35
+The loop runs on every symbol, UW and pilot symbols included. A shift of 34
 or more turns its term off.
 
 ================  ======  =====================================================
