@@ -74,9 +74,12 @@ following hold:
 * ``stop[c]`` is low;
 * ``wr_idx[c] - span_start >= 0``.
 
-If then ``wr_idx[c] - span_start > 512`` (the sample history of Sample
-buffer), the span start has been overwritten. ``late[c]`` is pulsed, nothing
-is held and the burst leaves the tracker. Otherwise ``armed[c]`` is pulsed
+The word that holds the span start is at distance
+``d = wr_idx[c] - (span_start & ~3)``. If ``d > 508`` (``SBUF_DEPTH -
+SBUF_GROUP``), the channel's next word write replaces that word or it has
+already left the history. ``late[c]`` is pulsed, nothing is held and the burst
+leaves the tracker. The limit is one word short of the history of Sample
+buffer, so a burst is never armed on a word that its hold cannot protect. Otherwise ``armed[c]`` is pulsed
 and the burst becomes the channel's active burst. In the cycle of the pulse
 ``hold_valid[c]`` is high with ``hold_idx[c] = span_start``. The pulse comes
 one cycle after the cycle in which the conditions held, so a ``stop[c]`` in
@@ -235,7 +238,7 @@ Stop
 ``stop[c]`` ends channel ``c``'s active burst. From the next cycle no symbol
 of the burst appears on ``trk_valid``, ``acq_req[c]`` and ``hold_valid[c]``
 are low and a later ``acq_done`` for the burst is ignored. A symbol in flight
-is dropped without a loop update. ``trk_rate[c]`` stays 0. A channel without
+still makes its reads, and is dropped without a loop update. ``trk_rate[c]`` stays 0. A channel without
 an active burst ignores ``stop[c]``, and the pending slot is kept.
 
 Carrier recovery

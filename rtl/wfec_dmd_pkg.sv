@@ -293,7 +293,7 @@ package wfec_dmd_pkg;
   parameter int unsigned TRK_COEF_FRAC = 14;
   parameter int unsigned TRK_LEAD = 2;
   parameter int unsigned TRK_WINDOW = 2 * TRK_LEAD + 1;
-  parameter int unsigned TRK_REACH = SBUF_DEPTH;
+  parameter int unsigned TRK_REACH = SBUF_DEPTH - SBUF_GROUP;
   parameter int unsigned TRK_ERR_W = 34;
   parameter int unsigned TRK_PROP_W = 20;
   parameter int unsigned TRK_RATE_W = 16;

@@ -135,7 +135,8 @@ module wfec_dmd_trk
       logic signed [SIDX_W-1:0] age;
       copy = i_arm[c] && (32'(i_burst.ch) == c) && (ignore_r[c] == '0);
       age = distance(i_wr_idx[c], pend_r[c].span_start);
-      too_old[c] = age > $signed(SIDX_W'(TRK_REACH));
+      too_old[c] = distance(i_wr_idx[c], {pend_r[c].span_start[SIDX_W-1:TRK_LANE_W],
+                                          TRK_LANE_W'(0)}) > $signed(SIDX_W'(TRK_REACH));
       take[c] = pend_valid_r[c] && i_arm[c] && (ignore_r[c] == '0) && (state_r[c] == TRK_IDLE)
           && !busy_r[c] && !(a_hold_r && 32'(a_ch_r) == c) && !i_stop[c] && (age >= 0);
       if (copy) pend_nxt[c] = i_burst;

@@ -110,7 +110,7 @@ def build(seed):
         length = cursor + 200
         wave = np.zeros(length, dtype=np.complex128)
         for bd in bursts:
-            amp = LEVEL * (6.0 if hot else 1.0)
+            amp = LEVEL * (7.5 if hot else 1.0)
             t0 = add_burst(wave, bd['cursor'] + 20 + rng.uniform(0, 1), bd['count'], bd['ppm'],
                            amp, rng)
             start = int(np.floor(t0 + 0.5))

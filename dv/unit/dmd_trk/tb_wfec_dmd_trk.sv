@@ -2,7 +2,7 @@ module tb_wfec_dmd_trk;
   import wfec_dmd_pkg::*;
 
   localparam int unsigned MAX_BURSTS = 64;
-  localparam int unsigned RD_LATENCY = 2;
+  localparam int unsigned RD_LATENCY = 3;
   localparam int unsigned SPACE_LAG = 3;
   localparam int unsigned TIMEOUT = 400000;
   localparam int unsigned KIND_OK = 0;
@@ -12,6 +12,7 @@ module tb_wfec_dmd_trk;
   localparam int unsigned STOP_SYMBOLS = 1;
   localparam int unsigned STOP_ACQ = 2;
   localparam int HOT = 3;
+  localparam int STOP_DRAIN = 24;
   localparam logic [31:0] GAIN_DEFAULT = 32'h0000_1007;
 
   typedef enum int {
@@ -153,9 +154,26 @@ module tb_wfec_dmd_trk;
     total = 0;
     while (1) begin
       int index;
-      n = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", b.ch, index,
-                  b.span_start, b.span_end, b.uw_len, b.ndata, b.pl, b.pp, b.start, b.frac,
-                  b.kind, b.stop, b.stop_after, b.gain, b.count, b.rate);
+      n = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          b.ch,
+          index,
+          b.span_start,
+          b.span_end,
+          b.uw_len,
+          b.ndata,
+          b.pl,
+          b.pp,
+          b.start,
+          b.frac,
+          b.kind,
+          b.stop,
+          b.stop_after,
+          b.gain,
+          b.count,
+          b.rate
+      );
       if (n != 16) break;
       b.first_symbol = total;
       total += b.count;
@@ -223,9 +241,13 @@ module tb_wfec_dmd_trk;
       rd_requests++;
       if (trk_rd.idx[1:0] != 2'b00) fail("read index not word aligned");
       if (distance(wr_idx[c], trk_rd.idx + 4) < 0) fail($sformatf("ch %0d read past wr_idx", c));
-      if (distance(wr_idx[c], trk_rd.idx + 3) > SBUF_DEPTH)
+      if (distance(wr_idx[c], trk_rd.idx) > SBUF_DEPTH)
         fail($sformatf("ch %0d read of an overwritten word", c));
-      if (!hold_valid[c] || distance(trk_rd.idx + 3, hold_idx[c]) < 0)
+      // a symbol in flight at a stop still makes its reads, and its data is dropped
+      if (!(stop_cycle[c] >= 0 && cycle <= stop_cycle[c] + STOP_DRAIN)
+          && (!hold_valid[c] || distance(
+              trk_rd.idx + 3, hold_idx[c]
+          ) < 0))
         fail($sformatf("ch %0d read outside its held samples", c));
       r.due  = cycle + RD_LATENCY;
       r.word = read_word(c, trk_rd.idx);
@@ -244,7 +266,7 @@ module tb_wfec_dmd_trk;
 
   // carrier credit, seen by the tracker up to SPACE_LAG cycles late
   int credit[CHANNELS];
-  int recent[CHANNELS][SPACE_LAG];
+  int recent[CHANNELS] [SPACE_LAG];
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       int pending;
@@ -296,6 +318,7 @@ module tb_wfec_dmd_trk;
       current[c] = 0;
       credit[c] = 2;
       min_gap[c] = 1 << 30;
+      stop_cycle[c] = -1;
       last_valid[c] = -(1 << 20);
       for (int k = 0; k < SPACE_LAG; k++) recent[c][k] = 0;
     end
@@ -329,8 +352,7 @@ module tb_wfec_dmd_trk;
         credit[c]--;
         recent[c][0] += 1;
         if (credit[c] < 0) fail($sformatf("ch %0d symbol without credit", c));
-        if (b < 0 || !(ctl[c] == CS_RUN || (stop_cycle[c] >= 0 && cycle < stop_cycle[c] + 2)))
-        begin
+        if (b < 0 || !(ctl[c] == CS_RUN || (stop_cycle[c] >= 0 && cycle < stop_cycle[c] + 2))) begin
           fail($sformatf("ch %0d unexpected symbol", c));
         end else if (received[c] >= bursts[b].count) begin
           fail($sformatf("ch %0d burst %0d extra symbol", c, b));
@@ -338,9 +360,18 @@ module tb_wfec_dmd_trk;
           logic [35:0] want;
           want = expected[bursts[b].first_symbol+received[c]];
           if ({trk_sym.i, trk_sym.q, 3'b000, trk_sym.err} !== want)
-            fail($sformatf("ch %0d burst %0d symbol %0d: got %h %h %b, want %h %h %b", c, b,
-                           received[c], trk_sym.i, trk_sym.q, trk_sym.err, want[35:20],
-                           want[19:4], want[0]));
+            fail($sformatf(
+                 "ch %0d burst %0d symbol %0d: got %h %h %b, want %h %h %b",
+                 c,
+                 b,
+                 received[c],
+                 trk_sym.i,
+                 trk_sym.q,
+                 trk_sym.err,
+                 want[35:20],
+                 want[19:4],
+                 want[0]
+                 ));
           checked++;
           received[c]++;
         end
@@ -409,11 +440,11 @@ module tb_wfec_dmd_trk;
             if (cycle >= done_at[c]) begin
               if (bursts[b].kind == KIND_OK && bursts[b].stop == 0) begin
                 if (trk_rate[c] != bursts[b].rate)
-                  fail($sformatf("ch %0d burst %0d trk_rate %h, want %h", c, b, trk_rate[c],
-                                 bursts[b].rate));
+                  fail($sformatf(
+                       "ch %0d burst %0d trk_rate %h, want %h", c, b, trk_rate[c], bursts[b].rate));
               end else if (bursts[b].kind != KIND_LATE && trk_rate[c] != '0) begin
-                fail($sformatf("ch %0d burst %0d trk_rate %h after an early end", c, b,
-                               trk_rate[c]));
+                fail($sformatf("ch %0d burst %0d trk_rate %h after an early end", c, b, trk_rate[c]
+                     ));
               end
               if (bursts[b].kind != KIND_LATE && hold_valid[c])
                 fail($sformatf("ch %0d still holds after its burst", c));
@@ -444,7 +475,7 @@ module tb_wfec_dmd_trk;
                 fail($sformatf("ch %0d acq_req before its span end", c));
               acq_taken[c] <= 1'b1;
               acq_busy_ch = c;
-              acq_until = cycle + $urandom_range(30, 400);
+              acq_until   = cycle + $urandom_range(30, 400);
               if (bursts[b].stop == STOP_ACQ) stop_at[c] = cycle + $urandom_range(2, 20);
             end
           end
@@ -469,8 +500,8 @@ module tb_wfec_dmd_trk;
       end
 
       // arm requests and the shared burst bus; the hot channel arms alone with its own gains
-      hot_ready = ctl[HOT] == CS_ARM && !armed[HOT] && !late[HOT]
-          && distance(wr_idx[HOT], bursts[ch_bursts[HOT][current[HOT]]].span_start) >= 0;
+      hot_ready = ctl[HOT] == CS_ARM && !armed[HOT] && !late[HOT] &&
+          distance(wr_idx[HOT], bursts[ch_bursts[HOT][current[HOT]]].span_start) >= 0;
       if (hot_ready) exclusive = 1'b1;
       if (armed[HOT] || late[HOT]) exclusive = 1'b0;
       for (int c = 0; c < CHANNELS; c++) begin
