@@ -145,14 +145,13 @@ def expect(ch):
         bd['rate'] = 0
         if bd['kind'] != KIND_OK or bd['stop'] == STOP_ACQ:
             continue
-        gain = bd['gain'][0] | (bd['gain'][1] << 8)
-        result = model_trk.track_burst(
-            ch['i'], ch['q'], ch['err'], bd['start'], bd['frac'] & 63, bd['uw_len'],
-            bd['ndata'], bd['pl'], bd['pp'], gain)
-        bd['symbols'] = result.symbols
-        bd['rate'] = result.rate
-        if len(result.symbols) != bd['count']:
-            raise SystemExit(f'model gives {len(result.symbols)} symbols, layout {bd["count"]}')
+        count = model_trk.symbol_count(bd['uw_len'], bd['ndata'], bd['pl'], bd['pp'])
+        if count != bd['count']:
+            raise SystemExit(f'model counts {count} symbols, layout {bd["count"]}')
+        result = model_trk.track(ch['i'], ch['q'], bd['start'], bd['frac'], bd['gain'][0],
+                                 bd['gain'][1], count, ch['err'])
+        bd['symbols'] = list(zip(result.i.tolist(), result.q.tolist(), result.err.tolist()))
+        bd['rate'] = int(result.rate)
 
 
 def write(channels, out):
