@@ -225,7 +225,9 @@ The tracker computes at most one interpolant a cycle over all channels, so at
 most one symbol starts every two cycles and ``trk_rd`` carries at most one
 request a cycle. A channel has at most one symbol in flight and its next
 symbol starts only after the previous one's loop update, at least 8 cycles
-after it. Channels that can start are served in round-robin order.
+after it. With the buffer's read latency of 3 cycles and no stall, the
+symbols of one channel start 12 cycles apart, against 16 cycles a symbol in
+real time at R = 4. Channels that can start are served in round-robin order.
 
 A symbol of channel ``c`` starts only in a cycle in which ``car_space[c]`` is
 high. It appears on ``trk_valid`` later, and the channel's next symbol starts
