@@ -79,8 +79,9 @@ The word that holds the span start is at distance
 SBUF_GROUP``), the channel's next word write replaces that word or it has
 already left the history. ``late[c]`` is pulsed, nothing is held and the burst
 leaves the tracker. The limit is one word short of the history of Sample
-buffer, so a burst is never armed on a word that its hold cannot protect. Otherwise ``armed[c]`` is pulsed
-and the burst becomes the channel's active burst. In the cycle of the pulse
+buffer, so a burst is never armed on a word that its hold cannot protect.
+Otherwise ``armed[c]`` is pulsed and the burst becomes the channel's active
+burst. In the cycle of the pulse
 ``hold_valid[c]`` is high with ``hold_idx[c] = span_start``. The pulse comes
 one cycle after the cycle in which the conditions held, so a ``stop[c]`` in
 the cycle of ``armed[c]`` applies to the new burst. The active burst also
