@@ -1,7 +1,13 @@
 module wfec_tb_axi_mem
   import wfec_pkg::*;
   import wfec_tb_pkg::*;
-(
+#(
+    parameter int unsigned MAX_RD = AXI_MAX_RD,
+    parameter int unsigned MAX_WR = AXI_MAX_WR,
+    parameter int unsigned BOUNDARY = 128,
+    parameter logic [AXI_IDW-1:0] RD_ID = '0,
+    parameter logic [AXI_IDW-1:0] WR_ID = '0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -343,7 +349,9 @@ module wfec_tb_axi_mem
       logic [2:0] size, logic [1:0] burst, logic lock, logic [3:0] cache, logic [2:0] prot);
     int unsigned bytes;
     bytes = (int'(len) + 1) * AXI_SW;
-    check(id == '0, $sformatf("%s id %0d, expected 0", channel, id));
+    logic [AXI_IDW-1:0] expected_id;
+    expected_id = (channel == "AW") ? WR_ID : RD_ID;
+    check(id == expected_id, $sformatf("%s id %0d, expected %0d", channel, id, expected_id));
     check(size == 3'd3, $sformatf("%s size %0d, expected 3", channel, size));
     check(burst == BURST_INCR, $sformatf("%s burst %0d, expected INCR", channel, burst));
     check(len <= 8'd15, $sformatf("%s len %0d above 15 at %h", channel, len, addr));
@@ -353,8 +361,8 @@ module wfec_tb_axi_mem
     check(addr[2:0] == 3'b000, $sformatf("%s address %h not 8-byte aligned", channel, addr));
     check(int'(addr[11:0]) + bytes <= 4096, $sformatf(
           "%s burst %h len %0d crosses 4 KB", channel, addr, len));
-    check(int'(addr[6:0]) + bytes <= 128, $sformatf(
-          "%s burst %h len %0d crosses a 128-byte boundary", channel, addr, len));
+    check(int'(addr % BOUNDARY) + bytes <= BOUNDARY, $sformatf(
+          "%s burst %h len %0d crosses a %0d-byte boundary", channel, addr, len, BOUNDARY));
   endfunction
 
   always @(posedge i_clk) begin
@@ -382,7 +390,7 @@ module wfec_tb_axi_mem
         read_burst_t burst;
         check_address("AR", i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arlock, i_arcache,
                       i_arprot);
-        check(read_queue.size() < AXI_MAX_RD, $sformatf(
+        check(read_queue.size() < MAX_RD, $sformatf(
               "read burst %h issued with %0d outstanding", i_araddr, read_queue.size()));
         burst.addr = i_araddr;
         burst.beats = int'(i_arlen) + 1;
@@ -410,7 +418,7 @@ module wfec_tb_axi_mem
           logic [AXI_AW-1:0] beat_addr;
           beat_addr = read_queue[0].addr + AXI_AW'(read_queue[0].beat * AXI_SW);
           o_rvalid <= 1'b1;
-          o_rid    <= '0;
+          o_rid    <= RD_ID;
           o_rdata  <= read_beat(beat_addr);
           o_rresp  <= range_resp(1'b0, beat_addr, beat_addr + AXI_SW);
           o_rlast  <= (read_queue[0].beat + 1 == read_queue[0].beats);
@@ -425,7 +433,7 @@ module wfec_tb_axi_mem
         write_burst_t burst;
         check_address("AW", i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awlock, i_awcache,
                       i_awprot);
-        check(writes_open < AXI_MAX_WR, $sformatf(
+        check(writes_open < MAX_WR, $sformatf(
               "write burst %h issued with %0d outstanding", i_awaddr, writes_open));
         burst.addr  = i_awaddr;
         burst.beats = int'(i_awlen) + 1;
@@ -519,7 +527,7 @@ module wfec_tb_axi_mem
                 b_gap
             )) begin
           o_bvalid <= 1'b1;
-          o_bid    <= '0;
+          o_bid    <= WR_ID;
           o_bresp  <= resp_queue[0].resp;
         end else begin
           o_bvalid <= 1'b0;

@@ -1,0 +1,310 @@
+module wfec_dmd_tb_top;
+  import wfec_tb_pkg::*;
+  import wfec_tb_apb_pkg::*;
+
+  localparam int unsigned SMP_W = wfec_dmd_pkg::SMP_W;
+  localparam logic [11:0] REG_RPT_TAIL = 12'h02C;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+  always @(negedge clk) cycle = cycle + 1;
+
+  // axi
+  logic [3:0] arid, rid, awid, bid;
+  logic [31:0] araddr, awaddr;
+  logic [7:0] arlen, awlen;
+  logic [2:0] arsize, awsize, arprot, awprot;
+  logic [1:0] arburst, awburst, rresp, bresp;
+  logic arlock, awlock;
+  logic [3:0] arcache, awcache;
+  logic arvalid, arready, rlast, rvalid, rready;
+  logic awvalid, awready, wlast, wvalid, wready, bvalid, bready;
+  logic [63:0] rdata, wdata;
+  logic [7:0] wstrb;
+  logic irq;
+
+  // samples
+  logic smp_valid = 1'b0;
+  logic [SMP_W-1:0] smp_i = '0;
+  logic [SMP_W-1:0] smp_q = '0;
+
+  wfec_tb_apb_if u_apb (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
+
+  wfec_dmd_top u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_psel     (u_apb.psel),
+      .i_penable  (u_apb.penable),
+      .i_pwrite   (u_apb.pwrite),
+      .i_paddr    (u_apb.paddr),
+      .i_pwdata   (u_apb.pwdata),
+      .i_pstrb    (u_apb.pstrb),
+      .i_pprot    (u_apb.pprot),
+      .o_prdata   (u_apb.prdata),
+      .o_pready   (u_apb.pready),
+      .o_pslverr  (u_apb.pslverr),
+      .o_arid     (arid),
+      .o_araddr   (araddr),
+      .o_arlen    (arlen),
+      .o_arsize   (arsize),
+      .o_arburst  (arburst),
+      .o_arlock   (arlock),
+      .o_arcache  (arcache),
+      .o_arprot   (arprot),
+      .o_arvalid  (arvalid),
+      .i_arready  (arready),
+      .i_rid      (rid),
+      .i_rdata    (rdata),
+      .i_rresp    (rresp),
+      .i_rlast    (rlast),
+      .i_rvalid   (rvalid),
+      .o_rready   (rready),
+      .o_awid     (awid),
+      .o_awaddr   (awaddr),
+      .o_awlen    (awlen),
+      .o_awsize   (awsize),
+      .o_awburst  (awburst),
+      .o_awlock   (awlock),
+      .o_awcache  (awcache),
+      .o_awprot   (awprot),
+      .o_awvalid  (awvalid),
+      .i_awready  (awready),
+      .o_wdata    (wdata),
+      .o_wstrb    (wstrb),
+      .o_wlast    (wlast),
+      .o_wvalid   (wvalid),
+      .i_wready   (wready),
+      .i_bid      (bid),
+      .i_bresp    (bresp),
+      .i_bvalid   (bvalid),
+      .o_bready   (bready),
+      .i_smp_valid(smp_valid),
+      .i_smp_i    (smp_i),
+      .i_smp_q    (smp_q),
+      .o_irq      (irq)
+  );
+
+  wfec_tb_axi_mem #(
+      .MAX_RD  (wfec_dmd_pkg::AXI_MAX_RD),
+      .MAX_WR  (wfec_dmd_pkg::AXI_MAX_WR),
+      .BOUNDARY(128),
+      .RD_ID   (4'd0),
+      .WR_ID   (4'd1)
+  ) u_mem (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_arid   (arid),
+      .i_araddr (araddr),
+      .i_arlen  (arlen),
+      .i_arsize (arsize),
+      .i_arburst(arburst),
+      .i_arlock (arlock),
+      .i_arcache(arcache),
+      .i_arprot (arprot),
+      .i_arvalid(arvalid),
+      .o_arready(arready),
+      .o_rid    (rid),
+      .o_rdata  (rdata),
+      .o_rresp  (rresp),
+      .o_rlast  (rlast),
+      .o_rvalid (rvalid),
+      .i_rready (rready),
+      .i_awid   (awid),
+      .i_awaddr (awaddr),
+      .i_awlen  (awlen),
+      .i_awsize (awsize),
+      .i_awburst(awburst),
+      .i_awlock (awlock),
+      .i_awcache(awcache),
+      .i_awprot (awprot),
+      .i_awvalid(awvalid),
+      .o_awready(awready),
+      .i_wdata  (wdata),
+      .i_wstrb  (wstrb),
+      .i_wlast  (wlast),
+      .i_wvalid (wvalid),
+      .o_wready (wready),
+      .o_bid    (bid),
+      .o_bresp  (bresp),
+      .o_bvalid (bvalid),
+      .i_bready (bready)
+  );
+
+  wfec_tb_apb apb = new(u_apb);
+
+  // sample player: one line a cycle, "valid i q" in hex, from the cycle of its command on
+  int player_file = 0;
+  bit player_busy = 1'b0;
+  longint unsigned player_start = 0;
+  longint unsigned player_lines = 0;
+
+  always @(posedge clk) begin
+    if (player_busy) begin
+      int unsigned valid;
+      int unsigned i_value;
+      int unsigned q_value;
+      if ($fscanf(player_file, "%h %h %h\n", valid, i_value, q_value) == 3) begin
+        smp_valid <= valid[0];
+        smp_i <= SMP_W'(i_value);
+        smp_q <= SMP_W'(q_value);
+        player_lines++;
+      end else begin
+        smp_valid <= 1'b0;
+        player_busy = 1'b0;
+        $fclose(player_file);
+        note($sformatf("samples: %0d lines played from cycle %0d", player_lines, player_start));
+      end
+    end else begin
+      smp_valid <= 1'b0;
+    end
+  end
+
+  // write log: every accepted write burst with its response cycle
+  int log_file = 0;
+  logic [31:0] aw_queue[$];
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready) aw_queue.push_back(awaddr);
+    if (rst_n && bvalid && bready && log_file != 0) begin
+      if (aw_queue.size() == 0) fail("write response without a write address");
+      else $fdisplay(log_file, "b %0d %h %0d", cycle, aw_queue.pop_front(), bresp);
+    end
+    if (!rst_n) aw_queue.delete();
+  end
+
+  // reset with the first-cycle access
+  task automatic reset_block(int unsigned cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_reports(int unsigned count, longint unsigned limit);
+    logic [31:0] tail;
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      apb.read_ok(REG_RPT_TAIL, tail);
+      if (tail == count) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("reports: RPT_TAIL %0d after %0d cycles, expected %0d", tail, limit,
+                       count));
+        break;
+      end
+      repeat (64) @(posedge clk);
+    end
+  endtask
+
+  task automatic dump(longint unsigned addr, int unsigned bytes, string file_name);
+    int out;
+    out = $fopen(file_name, "w");
+    if (out == 0) begin
+      fail($sformatf("cannot write %s", file_name));
+      return;
+    end
+    for (int unsigned i = 0; i < bytes; i++) begin
+      $fwrite(out, "%02h", u_mem.read_byte(addr + i));
+      if (i % 32 == 31 || i + 1 == bytes) $fwrite(out, "\n");
+    end
+    $fclose(out);
+  endtask
+
+  // command script
+  task automatic run_script(string file_name);
+    int script;
+    string line;
+    string words[$];
+    longint unsigned values[8];
+    int line_number;
+    script = $fopen(file_name, "r");
+    if (script == 0) begin
+      fail($sformatf("cannot open %s", file_name));
+      return;
+    end
+    line_number = 0;
+    while ($fgets(line, script) > 0) begin
+      line_number++;
+      split_words(line, words);
+      if (words.size() == 0 || words[0].getc(0) == "#") continue;
+      for (int i = 1; i < words.size() && i <= 8; i++) begin
+        if (words[0] == "samples" || words[0] == "dump" || words[0] == "log") break;
+        if (!parse_hex(words[i], values[i-1]))
+          fail($sformatf("%s line %0d: bad number %s", file_name, line_number, words[i]));
+      end
+      case (words[0])
+        "reset": reset_block(int'(values[0]));
+        "write": apb.write_ok(12'(values[0]), 32'(values[1]));
+        "write_refused": apb.write_refused(12'(values[0]), 32'(values[1]), "script");
+        "read": apb.expect_reg(12'(values[0]), 32'(values[1]), "script read", 32'(values[2]));
+        "word": u_mem.write_word(values[0], 32'(values[1]));
+        "allow": u_mem.allow_writes(32'(values[0]), 32'(values[1]));
+        "axi":
+        u_mem.configure(int'(values[0]), int'(values[1]), int'(values[2]), int'(values[3]),
+                        int'(values[4]), int'(values[5]), int'(values[6]), values[7]);
+        "axi_error": u_mem.add_error(values[0][0], 32'(values[1]), 32'(values[2]), 2'b10);
+        "axi_clear": u_mem.clear_errors();
+        "wait": repeat (values[0]) @(posedge clk);
+        "wait_reports": wait_reports(int'(values[0]), values[1]);
+        "wait_samples": while (player_busy) @(posedge clk);
+        "samples": begin
+          player_file = $fopen(words[1], "r");
+          if (player_file == 0) fail($sformatf("cannot open %s", words[1]));
+          else begin
+            player_start = cycle;
+            player_lines = 0;
+            player_busy  = 1'b1;
+          end
+        end
+        "log": begin
+          log_file = $fopen(words[1], "w");
+          if (log_file == 0) fail($sformatf("cannot write %s", words[1]));
+        end
+        "dump": begin
+          longint unsigned addr;
+          longint unsigned bytes;
+          if (!parse_hex(words[1], addr) || !parse_hex(words[2], bytes))
+            fail($sformatf("%s line %0d: bad dump", file_name, line_number));
+          else dump(addr, int'(bytes), words[3]);
+        end
+        default: fail($sformatf("%s line %0d: unknown command %s", file_name, line_number,
+                                words[0]));
+      endcase
+    end
+    $fclose(script);
+  endtask
+
+  string test_name = "dmd";
+  string script_name = "";
+  longint unsigned max_cycles = 2_000_000;
+
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("script=%s", script_name));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    u_mem.configure(20, 4, 0, 0, 0, 0, 0, 1);
+    reset_block(8);
+    if (script_name == "") fail("no +script given");
+    else run_script(script_name);
+    if (log_file != 0) $fclose(log_file);
+    $finish;
+  end
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    if (cycle >= max_cycles) begin
+      fail($sformatf("watchdog: test still running after %0d cycles", max_cycles));
+      $finish;
+    end
+  end
+
+  final begin
+    if (errors == 0) $display("RESULT PASS %s (%0d checks, %0d cycles)", test_name, checks, cycle);
+    else
+      $display("RESULT FAIL %s (%0d errors, %0d checks, %0d cycles)", test_name, errors, checks,
+               cycle);
+  end
+
+endmodule

@@ -1,0 +1,147 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import hashlib
+import json
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+BUILD = ROOT / 'build' / 'dmd_tb'
+CASES = ROOT / 'dv' / 'tests' / 'cases' / 'dmd'
+KNOWN = ROOT / 'dv' / 'tests' / 'known_failures.txt'
+FILELIST = ROOT / 'rtl' / 'wfec_dmd.f'
+TB_FILES = ['dv/tb/wfec_tb_pkg.sv', 'dv/tb/wfec_tb_apb_if.sv', 'dv/tb/wfec_tb_apb_pkg.sv',
+            'dv/tb/wfec_tb_axi_mem.sv', 'dv/dmd_tb/wfec_dmd_tb_top.sv']
+VERILATOR = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal',
+             '-Wno-WIDTHEXPAND', '-Wno-WIDTHTRUNC', '--timescale', '1ns/1ps',
+             '--build-jobs', str(min(8, os.cpu_count() or 2)),
+             '--output-split-cfuncs', '2000',
+             '-MAKEFLAGS', 'OPT_FAST=-O1 OPT_GLOBAL=-O1']
+TIMEOUT = 900
+
+sys.path.insert(0, str(ROOT / 'dv' / 'model'))
+
+
+def read_known():
+    known = {}
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith('#'):
+                name, _, reason = line.partition(' ')
+                known[name] = reason.strip() or 'no reason given'
+    return known
+
+
+def sources():
+    files = [line.strip() for line in FILELIST.read_text().splitlines()
+             if line.strip() and not line.strip().startswith(('//', '#'))]
+    return files + TB_FILES
+
+
+def build():
+    files = sources()
+    missing = [f for f in files if not (ROOT / f).exists()]
+    if missing:
+        print('build: missing ' + ', '.join(missing))
+        return None
+    BUILD.mkdir(parents=True, exist_ok=True)
+    command = VERILATOR + ['--top-module', 'wfec_dmd_tb_top', '-Mdir', str(BUILD / 'obj'),
+                           '-o', 'sim'] + files
+    digest = hashlib.sha256(' '.join(command).encode())
+    for name in files:
+        digest.update((ROOT / name).read_bytes())
+    binary = BUILD / 'obj' / 'sim'
+    stamp = BUILD / 'stamp'
+    if binary.exists() and stamp.exists() and stamp.read_text() == digest.hexdigest():
+        return binary
+    with open(BUILD / 'build.log', 'w') as handle:
+        done = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    if done.returncode != 0 or not binary.exists():
+        print(f'build: wfec_dmd_tb_top failed, see {BUILD / "build.log"}')
+        return None
+    stamp.write_text(digest.hexdigest())
+    return binary
+
+
+def run_case(binary, path):
+    import dmd_case
+    name = path.stem
+    out = BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
+    try:
+        expected = dmd_case.build(json.loads(path.read_text()), out)
+    except Exception as error:  # a case that cannot be built fails
+        return name, False, f'case build: {type(error).__name__}: {error}'
+    command = [str(binary), f'+test={name}', f'+script={out / "script.txt"}',
+               f'+max_cycles={expected["max_cycles"]}']
+    try:
+        done = subprocess.run(command, cwd=out, capture_output=True, text=True,
+                              timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return name, False, f'time-out after {TIMEOUT} s'
+    (out / 'sim.log').write_text(done.stdout + done.stderr)
+    lines = [line for line in done.stdout.splitlines() if line.startswith('RESULT ')]
+    if len(lines) != 1 or not lines[0].startswith('RESULT PASS'):
+        errors = [line for line in done.stdout.splitlines() if 'ERROR' in line]
+        return name, False, (errors[:1] or lines or ['no RESULT line'])[0][:200]
+    problems = dmd_case.compare(expected, out)
+    if problems:
+        (out / 'compare.log').write_text('\n'.join(problems) + '\n')
+        return name, False, f'{len(problems)} mismatches, first: {problems[0][:160]}'
+    return name, True, lines[0]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('-j', '--jobs', type=int, default=2)
+    parser.add_argument('--list', action='store_true')
+    parser.add_argument('tests', nargs='*')
+    args = parser.parse_args()
+
+    cases = sorted(CASES.glob('*.json'))
+    if args.tests:
+        cases = [c for c in cases if c.stem in args.tests]
+        if len(cases) != len(args.tests):
+            print('unknown test among ' + ' '.join(args.tests))
+            print('0 passed, 1 failed')
+            return 1
+    if args.list:
+        print('\n'.join(c.stem for c in cases))
+        return 0
+    if not cases:
+        print(f'no cases in {CASES}')
+        print('0 passed, 1 failed')
+        return 1
+
+    binary = build()
+    if binary is None:
+        print(f'0 passed, {len(cases)} failed')
+        return 1
+
+    known = read_known()
+    passes = fails = expected_fails = 0
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for name, ok, text in pool.map(lambda c: run_case(binary, c), cases):
+            if ok:
+                passes += 1
+                print(f'PASS {name}: {text}')
+                if name in known:
+                    print(f'  {name} is listed as a known failure and now passes')
+            elif name in known:
+                expected_fails += 1
+                print(f'KNOWN FAIL {name}: {text} ({known[name]})')
+            else:
+                fails += 1
+                print(f'FAIL {name}: {text}')
+    if expected_fails:
+        print(f'{expected_fails} known failures, listed in {KNOWN.relative_to(ROOT)}')
+    print(f'{passes} passed, {fails} failed')
+    return 0 if fails == 0 else 1
+
+
+if __name__ == '__main__':
+    sys.exit(main())
