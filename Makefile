@@ -1,6 +1,8 @@
 BUILD ?= build
 FILELIST ?= rtl/wfec.f
 TOP ?= wfec_top
+DMD_FILELIST = rtl/wfec_dmd.f
+DMD_TOP = wfec_dmd_top
 PYTHON ?= python3
 JOBS ?= 2
 NUM_CORES ?= $(shell nproc)
@@ -23,27 +25,35 @@ SYN_REPORTS = $(SYN_WORK)/reports/ihp-sg13g2/wfec/base
 
 all: lint elab test
 
+# the engine and the demodulator are separate builds
 lint:
 	verilator --lint-only -Wall $(wildcard rtl/lint/*.vlt) -f $(FILELIST) --top-module $(TOP)
 	slang -q -Wextra -Werror -f rtl/lint/slang.f -f $(FILELIST) --top $(TOP)
+	verilator --lint-only -Wall $(wildcard rtl/lint/*.vlt) -f $(DMD_FILELIST) --top-module $(DMD_TOP)
+	slang -q -Wextra -Werror -f rtl/lint/slang.f -f $(DMD_FILELIST) --top $(DMD_TOP)
 
+# read_slang ties an undriven net to x, so a whole or partial x assignment marks one
 elab:
 	mkdir -p $(BUILD)/elab
-	FILELIST=$(FILELIST) TOP=$(TOP) NETLIST=$(BUILD)/elab/$(TOP).v \
-	  yosys -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
-	@! grep -n '^Warning' $(BUILD)/elab/yosys.log || { echo "elab: yosys warnings above"; exit 1; }
-	@# read_slang ties an undriven net to x, so a whole or partial x assignment marks one
-	@! grep -nE "^ *assign [^=]+ = (\{ *|\{.*, *)?[0-9]+'[bh]x+( *[,}].*)?;" $(BUILD)/elab/$(TOP).v \
-	  || { echo "elab: undriven nets above"; exit 1; }
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	@for design in "$(FILELIST) $(TOP)" "$(DMD_FILELIST) $(DMD_TOP)"; do \
+	  set -- $$design; \
+	  FILELIST=$$1 TOP=$$2 NETLIST=$(BUILD)/elab/$$2.v \
+	    yosys -q -l $(BUILD)/elab/$$2.log -c scripts/elab.tcl || exit 1; \
+	  ! grep -n '^Warning' $(BUILD)/elab/$$2.log || { echo "elab: yosys warnings above"; exit 1; }; \
+	  ! grep -nE "^ *assign [^=]+ = (\{ *|\{.*, *)?[0-9]+'[bh]x+( *[,}].*)?;" $(BUILD)/elab/$$2.v \
+	    || { echo "elab: undriven nets above in $$2"; exit 1; }; \
+	  echo "elab: $$2 has no latch, loop, undriven or multiply driven net"; \
+	done
 
-# model tests, the top-level suite and the unit testbenches run side by side
+# model tests, both top-level suites and the unit testbenches run side by side
 test:
 	@mkdir -p $(BUILD); failed=""; passes=0; fails=0; \
 	{ $(PYTHON) -m pytest -q dv/model/tests > $(BUILD)/model_tests.log 2>&1; \
 	  echo $$? > $(BUILD)/model_tests.status; } & \
 	{ $(PYTHON) dv/run_tests.py -j $(JOBS) > $(BUILD)/run_tests.log 2>&1; \
 	  echo $$? > $(BUILD)/run_tests.status; } & \
+	{ $(PYTHON) dv/run_dmd_tests.py -j $(JOBS) > $(BUILD)/run_dmd_tests.log 2>&1; \
+	  echo $$? > $(BUILD)/run_dmd_tests.status; } & \
 	for unit in $(UNIT_TBS); do \
 	  [ -f dv/unit/$$unit/run.sh ] || { echo "dv/unit/$$unit/run.sh is missing"; failed="$$failed $$unit"; fails=$$((fails + 1)); }; \
 	done; \
@@ -67,6 +77,13 @@ test:
 	passes=$$((passes + $${counts% *})); fails=$$((fails + $${counts#* })); \
 	if [ "$$(cat $(BUILD)/run_tests.status)" != 0 ]; then \
 	  failed="$$failed run_tests"; [ $${counts#* } -gt 0 ] || fails=$$((fails + 1)); \
+	fi; \
+	cat $(BUILD)/run_dmd_tests.log; \
+	counts=$$(tail -n 1 $(BUILD)/run_dmd_tests.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1 \2/p'); \
+	[ -n "$$counts" ] || counts="0 1"; \
+	passes=$$((passes + $${counts% *})); fails=$$((fails + $${counts#* })); \
+	if [ "$$(cat $(BUILD)/run_dmd_tests.status)" != 0 ]; then \
+	  failed="$$failed run_dmd_tests"; [ $${counts#* } -gt 0 ] || fails=$$((fails + 1)); \
 	fi; \
 	for script in dv/unit/*/run.sh; do \
 	  [ -f $$script ] || continue; \
