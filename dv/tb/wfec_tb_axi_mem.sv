@@ -348,8 +348,8 @@ module wfec_tb_axi_mem
       string channel, logic [AXI_IDW-1:0] id, logic [AXI_AW-1:0] addr, logic [7:0] len,
       logic [2:0] size, logic [1:0] burst, logic lock, logic [3:0] cache, logic [2:0] prot);
     int unsigned bytes;
-    bytes = (int'(len) + 1) * AXI_SW;
     logic [AXI_IDW-1:0] expected_id;
+    bytes = (int'(len) + 1) * AXI_SW;
     expected_id = (channel == "AW") ? WR_ID : RD_ID;
     check(id == expected_id, $sformatf("%s id %0d, expected %0d", channel, id, expected_id));
     check(size == 3'd3, $sformatf("%s size %0d, expected 3", channel, size));
