@@ -151,7 +151,7 @@ LLR SYS, P1, P2   wfec_llr_buf  192 x (32 entries x (6 + parity)), per  1
 extrinsic         wfec_iter     1,536 x (4 banks x (7 + parity))        1R1W
 hard decisions    wfec_iter     three of 192 x (8 x (4 + parity))       1
 MAP window store  wfec_siso     64 x (13 units x (31 + parity))         1R1W
-boundary metrics  wfec_siso     96 x (4 lanes x 8 states x 10 bits)     1
+boundary metrics  wfec_siso     96 x (4 lanes x (80 + parity))          1
 survivors         wfec_vit      2,048 x (64 + parity)                   1
 load buffer       wfec_dma      64 x (64 + 3 tag bits + parity)         1R1W
 HARQ read buffer  wfec_dma      32 x (64 + 3 tag bits + parity)         1R1W
@@ -199,10 +199,9 @@ path metrics, old and new   wfec_vit_acs     2 x 2,816    all 256 states are rea
                                                           trellis step
 start-state tags, old and   wfec_vit_acs     2 x 2,048    travel with the path
 new                                                       metrics
-window stores, low part     wfec_siso        4 x 3,520    below 4,096 bits each
-window stores, high part    wfec_siso        4 x 2,624    below 4,096 bits each
-window store tags           wfec_siso        1,280        below 4,096 bits
 HARQ read buffer            wfec_dma         2,176        below 4,096 bits
+output and HARQ write       wfec_dma         2 x 1,056    below 4,096 bits each
+buffers
 ==========================  ===============  ===========  =======================
 
 DMA
