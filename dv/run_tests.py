@@ -44,7 +44,7 @@ ERROR_TESTS = ['builtin_err_bus', 'builtin_err_illegal', 'builtin_err_parity',
                'builtin_err_wdog', 'builtin_err_wdog_pause', 'builtin_err_abort',
                'builtin_err_abort_full', 'builtin_err_abort_miss',
                'builtin_err_small_ring', 'builtin_err_hang', 'builtin_err_fatal',
-               'builtin_err_inject_cpl',
+               'builtin_err_inject_cpl', 'builtin_err_inject_hwr',
                'builtin_err_held_parity', 'builtin_err_inject_reads',
                'builtin_err_slow_fetch', 'builtin_err_harq_stop']
 ERROR_CATALOG = 'err_jobs'

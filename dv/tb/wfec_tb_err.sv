@@ -38,6 +38,7 @@ module wfec_tb_err
   localparam int unsigned GROUP_HARD_DECISIONS = 6;
   localparam int unsigned GROUP_SURVIVORS = 7;
   localparam int unsigned GROUP_DMA_READ = 8;
+  localparam int unsigned GROUP_DMA_WRITE = 9;
   localparam int unsigned GROUP_COMPLETION = 10;
 
   localparam int unsigned STEP_WAITING = 0;
@@ -95,6 +96,7 @@ module wfec_tb_err
       "builtin_err_abort_full":   aborts.test_abort_full();
       "builtin_err_abort_miss":   aborts.test_abort_miss();
       "builtin_err_harq_stop":    aborts.test_harq_stop();
+      "builtin_err_inject_hwr":   aborts.test_inject_hwr();
       "builtin_err_small_ring":   aborts.test_small_ring();
       default: begin
         fail($sformatf("unknown test %s", name));

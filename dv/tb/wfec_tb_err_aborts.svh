@@ -427,4 +427,43 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
     expect_no_irq_event("small ring");
     recover(SMALL, "small ring");
   endtask
+
+  // Armed once the output request has ended, the injection can only reach the HARQ write buffer,
+  // and it lands on a word in the middle of the write-back.
+  task test_inject_hwr();
+    logic [PTR_W-1:0] ptr;
+    longint unsigned posted;
+    int unsigned detail;
+    bit harq_done;
+    string what;
+    what = "HARQ write buffer parity";
+
+    setup(3, 32'h0);
+    ptr = place_harq(MEDIUM);
+    doorbell(posted);
+    harq_done = 1'b0;
+    for (int i = 0; i < WAIT_LIMIT; i++) begin
+      @(posedge i_clk);
+      harq_done |= wfec_tb_top.u_dut.u_dma.o_hwr_done;
+      if (wfec_tb_top.u_dut.u_dma.o_out_done) break;
+    end
+    reg_write(REG_ERR_INJECT, 32'(GROUP_DMA_WRITE));
+    harq_done |= wfec_tb_top.u_dut.u_dma.o_hwr_done;
+    check(!harq_done, {what, ": the HARQ write-back ended before the injection was armed"});
+    wait_record(ptr, what);
+    check_error(ptr, CODE_PARITY, GROUP_DMA_WRITE, GROUP_DMA_WRITE, what, detail, 2'd1);
+    reg_expect(REG_ERR_INJECT, 32'h0, {what, ": ERR_INJECT after the injection"});
+
+    // the output request ended before the injection, so its bytes are complete
+    foreach (catalog[MEDIUM].outs[i]) begin
+      byte unsigned got[$];
+      foreach (catalog[MEDIUM].outs[i].bytes[b])
+      got.push_back(wfec_tb_top.u_axi.read_byte(catalog[MEDIUM].outs[i].num[0] + b));
+      board.compare_bytes(catalog[MEDIUM].outs[i].line, catalog[MEDIUM].outs[i].num[0],
+                          catalog[MEDIUM].outs[i].bytes, got);
+    end
+    consume(ptr);
+    recover(SMALL, what);
+    recover(MEDIUM, what);
+  endtask
 endclass
