@@ -262,10 +262,12 @@ def apply_row(tree, row):
     return True
 
 
-def builds(tree):
+# the demodulator's units build with its own file list and top
+def builds(tree, unit):
     vlt = [str(p) for p in sorted((tree / 'rtl' / 'lint').glob('*.vlt'))]
-    command = ['verilator', '--lint-only', '-Wall', *vlt, '-f', 'rtl/wfec.f',
-               '--top-module', 'wfec_top']
+    filelist, top = ('rtl/wfec_dmd.f', 'wfec_dmd_top') if unit.startswith('wfec_dmd_') else \
+        ('rtl/wfec.f', 'wfec_top')
+    command = ['verilator', '--lint-only', '-Wall', *vlt, '-f', filelist, '--top-module', top]
     return subprocess.run(command, cwd=tree, capture_output=True).returncode == 0
 
 
@@ -298,7 +300,7 @@ def draw(_):
         # a mutant that does not build is never entered
         shutil.copy(ROOT / file, scratch / file)
         apply_row(scratch, row)
-        ok = builds(scratch)
+        ok = builds(scratch, unit)
         shutil.copy(ROOT / file, scratch / file)
         if not ok:
             continue
