@@ -11,20 +11,412 @@ report per descriptor to a second ring.
 Clock and reset
 ---------------
 
+The demodulator has one clock, ``i_clk``, and one synchronous active-low
+reset, ``i_rst_n``. APB, AXI, the sample port and the datapath run on this
+clock and form a single reset domain.
+
+While ``i_rst_n`` is low:
+
+* ``o_pready`` and ``o_pslverr`` are low and ``o_prdata`` is zero, so no APB
+  transfer completes.
+* Every AXI valid (``o_arvalid``, ``o_awvalid``, ``o_wvalid``) and every ready
+  (``o_rready``, ``o_bready``) is low.
+* ``o_irq`` is low.
+* ``i_smp_valid`` is ignored. A sample presented in reset is not counted by
+  the time base and does not enter any channel.
+
+Every register takes its reset value at the first rising edge of ``i_clk``
+with ``i_rst_n`` low. This includes the coefficient sets, the UW table, the
+written flags of the UW slots and the time base, which restarts at zero.
+``o_pready`` rises in the cycle after the first edge with ``i_rst_n`` high. An
+APB access whose setup phase ends at that first edge completes with one wait
+state. A sample presented in the first cycle with ``i_rst_n`` high is counted.
+RAM contents (sample buffers, symbol stores, output and DMA buffers) are not
+reset, and a burst never consumes an entry that it has not written itself.
+
+AXI4 gives a master no way to abandon a burst, so ``i_rst_n`` must be asserted
+together with the reset of the interconnect and of every slave that the block
+can have bursts outstanding with.
+
 Ports
 -----
+
+=================  =====  =====  ==============================================
+port               dir    width  use
+=================  =====  =====  ==============================================
+``i_clk``          in     1      clock
+``i_rst_n``        in     1      synchronous reset, active low
+``i_psel``         in     1      APB select
+``i_penable``      in     1      APB enable
+``i_pwrite``       in     1      APB write
+``i_paddr``        in     12     APB byte address
+``i_pwdata``       in     32     APB write data
+``i_pstrb``        in     4      APB write strobes
+``i_pprot``        in     3      APB protection, ignored
+``o_prdata``       out    32     APB read data
+``o_pready``       out    1      APB ready
+``o_pslverr``      out    1      APB error
+``o_ar*``          out           AXI read address channel (id 4, addr 32, len 8,
+                                 size 3, burst 2, lock 1, cache 4, prot 3)
+``i_arready``      in     1
+``i_rid``          in     4      AXI read data channel
+``i_rdata``        in     64
+``i_rresp``        in     2
+``i_rlast``        in     1
+``i_rvalid``       in     1
+``o_rready``       out    1
+``o_aw*``          out           AXI write address channel, as ``o_ar*``
+``i_awready``      in     1
+``o_wdata``        out    64     AXI write data channel
+``o_wstrb``        out    8
+``o_wlast``        out    1
+``o_wvalid``       out    1
+``i_wready``       in     1
+``i_bid``          in     4      AXI write response channel
+``i_bresp``        in     2
+``i_bvalid``       in     1
+``o_bready``       out    1
+``i_smp_valid``    in     1      input sample valid, at most one a cycle
+``i_smp_i``        in     12     in-phase sample, two's complement
+``i_smp_q``        in     12     quadrature sample, two's complement
+``o_irq``          out    1      interrupt, level, active high
+=================  =====  =====  ==============================================
+
+The sample port has no backpressure. Every cycle with ``i_smp_valid`` high
+outside reset carries one sample, which is counted by the time base and offered
+to every enabled channel.
+
+The AXI master uses ``AxID`` 0 for reads and 1 for writes, ``AxSIZE`` 3,
+INCR bursts, ``AxLOCK`` 0, ``AxCACHE`` ``4'b0010`` and ``AxPROT`` ``3'b010``.
+Every address is 8-byte aligned. A transfer of ``n`` bytes from address ``a``
+is split at every 128-byte boundary, so no burst has more than 16 beats or
+crosses a 4 KB boundary, and it moves ``ceil(n / 8)`` beats. The last beat of a
+write carries strobes for its ``n mod 8`` low bytes (all 8 when ``n`` is a
+multiple of 8), every other beat all 8. Descriptor reads are one 4-beat burst
+and report writes one 4-beat burst with all strobes.
+
+``o_rready`` and ``o_bready`` rise in the cycle after the first edge with
+``i_rst_n`` high and then stay high until the next reset. A read burst is issued
+only when its beats can be accepted, and a write address only when every beat
+of its burst is ready to send, so the block never stalls the R, W or B
+channels. At most two read bursts and two write bursts are outstanding. Write
+data is sent in write-address order. A response other than OKAY or EXOKAY on
+any beat of a read burst, or on a write burst, is an error response.
 
 APB
 ---
 
+The slave is APB4 with zero wait states after reset. Every access is a 32-bit
+word access. ``o_pslverr`` is asserted, and a write has no effect, for:
+
+* an address that is not in the register map,
+* a write to a read-only register,
+* a write with ``i_pstrb`` other than ``4'b1111``,
+* a write of an illegal value or at an illegal time, where the register
+  description says so.
+
+Reads never fail inside the map. Reads of write-only bits and of unassigned
+bits return zero, and writes to unassigned bits are ignored. A write takes
+effect at the clock edge that ends its access phase, so a register read in the
+next access returns the new value.
+
 Registers
 ---------
+
+Ring pointers follow the engine's convention. Pointers are free running with
+one wrap bit above the ring index. With a ring of ``2**L`` entries a pointer
+has ``L + 1`` bits and the bits above it read as zero. The ring index of a
+pointer is its low ``L`` bits. The distance from pointer ``a`` to pointer
+``b`` is ``(b - a) mod 2**(L+1)``.
+
+=======  =================  ======  ===========  ==============================
+offset   name               access  reset        fields
+=======  =================  ======  ===========  ==============================
+0x000    ``ID``             RO      0x5744_0100  [31:16] block code, [15:0]
+                                                 version
+0x004    ``STATUS``         RO      0            [0] enabled, [1] busy, [2]
+                                                 halted, [16:8] bursts in
+                                                 flight
+0x008    ``CTRL``           RW      0            [0] enable
+0x010    ``DESC_BASE``      RW      0            [31:5] descriptor ring base,
+                                                 [4:0] read as zero
+0x014    ``RPT_BASE``       RW      0            [31:5] report ring base,
+                                                 [4:0] read as zero
+0x018    ``RING_SIZE``      RW      8            [3:0] L, both rings hold
+                                                 ``2**L`` entries, 1 to 8
+0x020    ``DESC_TAIL``      RW      0            [8:0] producer pointer
+                                                 (doorbell)
+0x024    ``DESC_HEAD``      RO      0            [8:0] fetch pointer
+0x028    ``RPT_HEAD``       RW      0            [8:0] consumer pointer
+0x02C    ``RPT_TAIL``       RO      0            [8:0] report pointer
+0x030    ``IRQ_STATUS``     RO/W1C  0            [0] report pending (RO), [1]
+                                                 fatal, [2] abort miss, [3]
+                                                 load refused (W1C)
+0x034    ``IRQ_ENABLE``     RW      0            [3:0] enables for
+                                                 ``IRQ_STATUS``
+0x038    ``WDOG_LIMIT``     RW      0            [31:0] watchdog limit in
+                                                 cycles, 0 disables
+0x03C    ``ABORT``          WO      0            [7:0] ring index to abort
+0x040    ``ERR_INJECT``     RW      0            [3:0] group for a one-shot
+                                                 parity inversion, 0 to 6
+0x044    ``FATAL_INFO``     RO      0            [3:0] cause, [16:8]
+                                                 ``RPT_TAIL`` after the drain,
+                                                 [28:20] ``DESC_HEAD`` at the
+                                                 halt
+0x048    ``FATAL_ADDR``     RO      0            address of the failed report
+                                                 write
+0x050    ``TIME_LO``        RW      0            [31:0] time base bits 31:0
+0x054    ``TIME_HI``        RW      0            [15:0] time base bits 47:32
+0x058    ``CH_ENABLE``      RW      0            [7:0] channel enables
+0x05C    ``THRESHOLD``      RW      0            [31:0] detection threshold,
+                                                 format in Acquisition
+0x060    ``LOOP_GAIN``      RW      0            [31:0] timing-loop gains,
+                                                 format in Timing recovery
+0x064    ``LATE_COUNT``     RW      0            [31:0] bursts reported late
+0x068    ``MISSED_COUNT``   RW      0            [31:0] bursts reported with
+                                                 no UW
+0x06C    ``OVERRUN_COUNT``  RW      0            [31:0] bursts reported with
+                                                 an overrun
+=======  =================  ======  ===========  ==============================
+
+Channel ``c`` (0 to 7) has four registers at ``0x100 + 16 * c``.
+
+=======  ==========  ======  ===========  ====================================
+offset   name        access  reset        fields
+=======  ==========  ======  ===========  ====================================
++0x0     ``CH_R``    RW      4            [8:0] decimation R, 4 to 256
++0x4     ``CH_GAIN`` RW      0            [15:0] gain, format in Front end
++0x8     ``CH_CSET`` RW      0            [1:0] coefficient set
++0xC     ``CH_NCO``  RW      0            [31:0] NCO frequency word, format
+                                          in Front end
+=======  ==========  ======  ===========  ====================================
+
+The coefficient sets occupy ``COEF`` words 0 to 31 at ``0x200 + 4 * k`` (RW,
+reset 0). Word ``k`` holds coefficients ``2 * (k mod 8)`` in [15:0] and
+``2 * (k mod 8) + 1`` in [31:16] of set ``k / 8``, each a 16-bit two's
+complement value whose use is given in Matched filter. The UW table occupies
+``UW`` words 0 to 15 at ``0x300 + 4 * k`` (RW, reset 0). Word ``k`` holds
+symbols ``16 * (k mod 4)`` to ``16 * (k mod 4) + 15`` of slot ``k / 4``.
+Symbol ``i`` of a word is in bits ``[2 * i + 1 : 2 * i]`` as ``{b1, b0}`` and
+stands for ``((1 - 2 * b0) + j * (1 - 2 * b1)) / sqrt(2)``. A UW of length
+``L`` uses the first ``L`` symbols of its slot. Every address from 0x000 to
+0x3FC that no table names is unmapped.
+
+Status and control
+~~~~~~~~~~~~~~~~~~
+
+``STATUS.enabled`` is ``CTRL.enable``. ``STATUS.busy`` is set while a
+descriptor read is outstanding, any fetched descriptor has no report written,
+a report write is outstanding or a halt is draining. Bursts in flight is the
+distance from ``RPT_TAIL`` to ``DESC_HEAD``. Clearing ``CTRL.enable`` stops
+descriptor fetching, and descriptors already fetched run to their reports.
+
+Rings
+~~~~~
+
+``DESC_BASE``, ``RPT_BASE`` and ``RING_SIZE`` can be written only while
+``CTRL.enable`` is 0 and ``STATUS.busy`` is 0. A write at another time, or a
+``RING_SIZE`` value outside 1 to 8, gets ``o_pslverr`` and has no effect. A
+successful write of ``RING_SIZE`` also sets ``DESC_HEAD``, ``DESC_TAIL``,
+``RPT_HEAD`` and ``RPT_TAIL`` to zero and clears the halted state.
+
+``DESC_TAIL`` is written as the doorbell. A write whose distance from
+``DESC_HEAD`` to the new value exceeds the ring size gets ``o_pslverr`` and
+has no effect. ``RPT_HEAD`` is written after firmware has consumed reports. A
+write whose distance from the new value to ``RPT_TAIL`` exceeds the ring size
+gets ``o_pslverr`` and has no effect.
+
+Interrupt
+~~~~~~~~~
+
+``IRQ_STATUS[0]`` is the level ``RPT_TAIL != RPT_HEAD``. Writing 1 to it has
+no effect. Bits 1 to 3 are events, set by hardware in the cycle after their
+cause and cleared by writing 1. ``o_irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)``,
+registered, so it follows a change of either register one cycle later.
+
+Time base
+~~~~~~~~~
+
+The time base is a 48-bit counter of the valid input samples since reset,
+wrapping at ``2**48``. A sample's time is the counter value before the sample
+is counted, so the first sample after reset has time 0. A read of
+``TIME_LO`` returns the low 32 bits and copies the high 16 bits into a
+shadow, which a later read of ``TIME_HI`` returns, so the pair reads as one
+value. The shadow is reset to 0.
+
+``TIME_LO`` and ``TIME_HI`` can be written only while ``CH_ENABLE`` is 0,
+otherwise the write gets ``o_pslverr``. A write replaces its 32 or 16 bits of
+the counter, and a sample valid in the cycle of the write is not counted, so
+the next valid sample has the written time.
+
+Channels
+~~~~~~~~
+
+``CH_ENABLE`` enables the channels whose bits are set. The write is refused,
+with ``o_pslverr``, no effect and ``IRQ_STATUS[3]`` set, when the sum of the
+``ch_load`` figures (Front end) of the channels in the written value exceeds
+``2**24``. The figure of a channel is taken from its ``CH_R`` at the time of
+the write. A refused write changes no channel, including those it would have
+disabled.
+
+A channel whose bit rises restarts its front end and sample buffer as stated
+in Time base and sample index. The controller records ``E_c``, the time of the
+first sample that the channel receives, which is the time base value in the
+cycle after the write. A channel whose bit falls ends every burst of the
+channel as described in Errors, abort and watchdog.
+
+``CH_R``, ``CH_GAIN`` and ``CH_CSET`` of an enabled channel cannot be written.
+A write to them while the channel is enabled, or a ``CH_R`` value outside 4 to
+256, gets ``o_pslverr``. ``CH_NCO`` can be written at any time and takes
+effect as stated in Front end.
+
+A write to a coefficient word gets ``o_pslverr`` while any enabled channel
+has its ``CH_CSET`` equal to the word's set. A write to a UW word gets
+``o_pslverr`` while a dispatched burst that uses the word's slot has no report.
+A UW slot counts as written once each of its four words has been written at
+least once since reset. Written flags are not readable.
+
+Counters
+~~~~~~~~
+
+``LATE_COUNT``, ``MISSED_COUNT`` and ``OVERRUN_COUNT`` count reports with
+status late (7), no UW (6) and overrun (8), in the cycle that the report is
+queued. They saturate at ``2**32 - 1``. A write of any value clears the
+counter. A count in the same cycle as a clearing write leaves the counter
+at 1.
+
+Abort and error injection
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write to ``ABORT`` names a ring index. The outcome is given in Errors,
+abort and watchdog. ``ERR_INJECT`` is described in Parity and error injection.
+A value above 6 gets ``o_pslverr``.
 
 Descriptor
 ----------
 
+A descriptor is 32 bytes, eight little-endian 32-bit words, at
+``DESC_BASE + 32 * index``. It is read with one 4-beat burst.
+
+====  =======  ==============  ================================================
+word  bits     field           meaning
+====  =======  ==============  ================================================
+0     [2:0]    channel         0 to 7
+0     [7:4]    W               search half-width in symbols, 0 to 8
+0     [9:8]    uw_index        UW slot
+0     [11:10]  uw_length       0 for 32, 1 for 48, 2 for 64 symbols, 3 illegal
+0     [16:12]  Pl              pilot symbols per block, 0 to 16, 0 for none
+0     [27:17]  Pp              data symbols between pilot blocks, 16 to 1,024
+0     [28]     gain_fixed      1 uses the fixed gain, 0 the measured gain
+1     [31:0]   start           time of the UW's first symbol, modulo ``2**32``
+2     [13:0]   N               data symbols, 64 to 9,216
+2     [31:16]  gain            fixed LLR gain, format in LLRs and output
+3     [31:0]   output          LLR byte address, 8-byte aligned
+====  =======  ==============  ================================================
+
+Every other bit is reserved and must be zero: word 0 bits 3 and 31:29, word 2
+bits 15:14, and words 4 to 7. Pp is reserved when Pl is 0, and gain is
+reserved when gain_fixed is 0.
+
+Checks
+~~~~~~
+
+A descriptor is checked when it becomes the oldest fetched descriptor that has
+not been dispatched. Every check is evaluated. A descriptor that fails ends
+with status 3 (illegal parameters) and ``detail`` set to the lowest failing
+check number. It makes no bus transfer and takes no channel slot.
+
+===  ==========================================================================
+no.  failed when
+===  ==========================================================================
+1    a reserved bit is set
+2    the channel's ``CH_ENABLE`` bit is 0
+3    W is above 8
+4    uw_length is 3
+5    the UW slot has not been written
+6    N is outside 64 to 9,216
+7    Pl is above 16, or Pl is nonzero and Pp is outside 16 to 1,024
+8    output is not a multiple of 8
+===  ==========================================================================
+
+Start time and nominal position
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A descriptor that passes is converted before dispatch. Its channel has
+decimation ``R`` and sample 0 of the channel (at 2 samples per symbol) has
+time ``T0_c``, which Time base and sample index derives from ``E_c``. Sample
+``n`` of the channel then has time ``T0_c + 2 * R * n``. With ``now`` the time
+base value during the conversion, and all quantities exact integers:
+
+* ``S = now + d``, where ``d`` is ``(start - now) mod 2**32`` read as a
+  signed 32-bit value, so ``start`` must lie within ``2**31`` samples of the
+  time at which the descriptor is checked.
+* ``x = S - T0_c``.
+* ``nominal = floor((x + R) / (2 * R))``, the sample nearest to ``S`` with
+  halves rounded up, or late when ``x + R`` is negative.
+* ``window = nominal - 2 * W``, the earliest candidate.
+* ``span_start = window - 1 - SPAN_LEAD``, late when negative.
+* ``span_end = nominal + 2 * W + 2 * L - 1 + SPAN_LAG``, the last sample of
+  the span, with ``L`` the UW length in symbols.
+* ``span = span_end - span_start + 1``, which equals
+  ``4 * W + 2 * L + SPAN_LEAD + SPAN_LAG + 1``.
+* ``deadline = (T0_c + 2 * R * (window + 512 - span)) mod 2**32``.
+
+``SPAN_LEAD`` is 2 and ``SPAN_LAG`` is 2 (package constants). A descriptor
+found late here ends with status 7 without dispatch and without traffic.
+``nominal``, ``span_start`` and ``span_end`` are passed on modulo ``2**32``
+in ``dmd_burst_t``. The division is done iteratively, one quotient bit a
+cycle, and the conversion takes at most 64 cycles.
+
 Report
 ------
+
+A report is 32 bytes, eight little-endian words, written with one 4-beat burst
+at ``RPT_BASE + 32 * (RPT_TAIL mod size)``.
+
+====  =======  =============  =================================================
+word  bits     field          meaning
+====  =======  =============  =================================================
+0     [7:0]    index          ring index of the descriptor
+0     [10:8]   channel        channel field of the descriptor
+0     [15:12]  status         0 OK, 1 bus error, 2 parity error, 3 illegal
+                              parameters, 4 watchdog, 5 abort, 6 no UW, 7 late,
+                              8 overrun
+0     [23:16]  detail         see Errors, abort and watchdog
+0     [31]     phase          1 on the first pass around the ring
+1     [31:0]   metric         detection metric of the winning candidate, or of
+                              the best candidate with status 6
+2     [31:0]   threshold      threshold product at that candidate
+3     [15:0]   offset         detected UW start minus ``nominal``, in 1/64
+                              symbol, two's complement
+3     [31:16]  frequency      frequency estimate, two's complement
+4     [15:0]   phase_est      phase estimate, two's complement
+4     [31:16]  amplitude      amplitude estimate
+5     [15:0]   esn0           Es/N0 estimate
+5     [31:16]  rate           timing-loop rate after the last symbol, two's
+                              complement
+6     [14:0]   llr_bytes      LLR bytes written
+7     [15:0]   gain           LLR gain used for the burst
+====  =======  =============  =================================================
+
+All other bits are zero. The formats of words 1 to 5 are given in
+Acquisition and Timing recovery. ``phase`` is the inverse of the wrap bit of
+the ``RPT_TAIL`` value at which the report is written, so it is 1 on the first
+pass after ``RING_SIZE`` is written and toggles on each wrap. Firmware clears
+the report ring before it initializes the rings.
+
+Words 1 to 5 and 7 are filled from the acquisition result if the burst's
+``acq_done`` arrived before it ended, and are zero otherwise. ``gain`` is the
+fixed gain with gain_fixed 1 and the measured gain otherwise. ``rate`` is
+filled only for status 0. ``llr_bytes`` is the sum, over the burst's LLR write
+requests that completed with OKAY responses and no parity error, of the bytes
+that the request carried (8 per beat less the padding of the last word). With
+status 0 it is ``2 * N``.
+
+A descriptor read that ends in an error response or a parity error gives the
+slot a report with ``index`` from the ring index and ``channel`` from word 0
+bits 2:0 as received, which may be unreliable, and every other field zero
+except status and detail.
 
 Time base and sample index
 --------------------------
@@ -53,11 +445,212 @@ LLRs and output
 Burst flow and report order
 ---------------------------
 
+1. Fetch. While ``CTRL.enable`` is 1, the block is not halted,
+   ``DESC_HEAD != DESC_TAIL``, fewer than four fetched descriptors wait for
+   dispatch and the number of bursts in flight is below the ring size, the
+   descriptor at ``DESC_HEAD`` is read and ``DESC_HEAD`` advances when the read
+   is issued. Descriptor reads complete in issue order.
+2. Check and convert. The oldest fetched descriptor that has not been
+   dispatched is checked and converted as stated under Descriptor. A
+   descriptor that fails, or is late, is reported and leaves the queue.
+3. Dispatch. Each channel has two burst slots. A converted descriptor goes to
+   a free slot of its channel as the channel's pending burst. A channel holds
+   at most one pending burst. While the channel of the oldest descriptor has a
+   pending burst, that descriptor waits, and so do those behind it.
+4. Arm. ``arm[c]`` is high while channel ``c`` has a pending burst and no
+   running burst. The tracker answers with ``armed[c]`` (the burst is now
+   running) or ``late[c]`` (status 7, reported at once).
+5. Run. The running burst is presented on ``active[c]``. ``llr_gain[c]`` takes
+   the burst's gain in the cycle after its ``acq_done``: the fixed gain with
+   gain_fixed 1, otherwise the measured one. An ``acq_done`` without a
+   detection ends the burst with status 6. The burst stops running when the
+   demapper's request carrying ``last`` for the channel is accepted by the
+   DMA, or when it ends with an error.
+6. Write-out. A burst that is no longer running waits for the write
+   responses of all its LLR requests. Its slot stays occupied, and the
+   channel's next burst can be armed meanwhile.
+7. Report. Once the last response has arrived, the report is queued.
+   Reports are written in the order of the queue. A report write is issued
+   when the report ring has space (distance from ``RPT_HEAD`` to ``RPT_TAIL``
+   below the ring size) and no other report write is outstanding.
+   ``RPT_TAIL`` advances when its write response arrives with OKAY, and the
+   slot or queue entry is freed.
+
+Every fetched descriptor gets exactly one report. Reports are in completion
+order, not ring order, and the order among reports of different channels that
+complete within a few cycles of each other is not specified. A testbench
+matches reports to descriptors by ``index``. Two bursts that both became
+running on one channel are reported in ring order, because the younger one's
+report waits for the older one's. A burst that never ran (illegal, late,
+aborted while pending or before dispatch, or failed in its descriptor read)
+is reported as soon as it ends, ahead of older bursts of its channel.
+
+LLR write requests of a channel are counted against the channel's running
+burst when the DMA accepts them. Their responses are returned in request
+order, so the responses of a burst in write-out always precede those of the
+running burst of the same channel.
+
+The report queue holds four reports. When it is full, a burst that has
+finished stays in its slot and a descriptor that failed its checks stays at
+the head of the dispatch queue until an entry is free.
+
+A descriptor slot of the ring can be written again once ``DESC_HEAD`` has
+passed it. A report slot is free again when firmware has moved ``RPT_HEAD``
+past it.
+
 Errors, abort and watchdog
 --------------------------
+
+The first error of a burst decides its status. Later errors of the same burst
+change nothing.
+
+======  ===============  =========================  ===========================
+status  cause            action                     detail
+======  ===============  =========================  ===========================
+1       error response   stop the burst, drain its  [3:0] 0 descriptor read, 1
+        on the           writes                     LLR write. [5:4] the
+        descriptor read                             response
+        or an LLR write
+2       parity error     stop the burst, drain its  [3:0] 1 acquisition result,
+                         writes                     2 LLR write, 3 descriptor
+                                                    read
+3       illegal          no dispatch, no traffic    check number
+        parameters
+4       watchdog         as abort                   [1:0] 2
+5       abort            stop the burst, drain its  [1:0] 0 before dispatch,
+                         writes                     1 pending, 2 running or in
+                                                    write-out
+6       no UW            no LLRs                    0
+7       late             no LLRs                    0
+8       overrun          stop the burst, drain its  0
+                         writes
+======  ===============  =========================  ===========================
+
+A running burst is stopped by a pulse on ``stop[c]`` in the cycle after the
+cause. The acquisition, tracker, carrier and demapper end their work on the
+channel's running burst, and from the cycle after ``stop[c]`` the demapper
+makes no LLR write request for the channel until its next burst is armed. A
+stop is also sent when a running burst ends with status 6, so that every unit
+leaves the burst. The burst's requests already accepted by the DMA are
+written out and their responses awaited (the drain), then the report is
+queued. A burst in write-out that meets an error gets no stop, because it has
+no work left in the units, and only awaits its responses.
+
+The causes reach the controller as follows: ``overrun[c]`` from the sample
+buffer for the running burst, ``acq_result.err`` with ``acq_done``, the
+``err`` and ``parity`` flags of ``wr_resp``, and the DMA's error and parity
+flags on descriptor reads.
+
+Abort
+~~~~~
+
+A write to ``ABORT`` names a ring index. If a fetched burst with that index
+has not been queued for its report, it ends with status 5. A burst waiting for
+dispatch, or pending, is reported at once. A running burst is stopped and
+drained. A burst in write-out awaits its responses. Otherwise
+``IRQ_STATUS[2]`` (abort miss) is set in the cycle after the access, so a
+read that follows the write sees it, and no burst changes. Because bursts in
+flight never exceed the ring size, at most one burst matches. A burst that
+already has an error keeps its status.
+
+A fall of a channel's ``CH_ENABLE`` bit aborts, as above, the channel's
+pending and running bursts and a checked descriptor of the channel that waits
+for dispatch. A descriptor of the channel that is checked later fails check 2.
+
+Watchdog
+~~~~~~~~
+
+With ``WDOG_LIMIT`` nonzero, each burst counts the cycles from the cycle after
+its ``armed`` until its report is queued. A burst whose count reaches
+``WDOG_LIMIT`` ends with status 4, stopped as for an abort if it is running.
+The count of a burst in write-out keeps running, so a bus that holds back a
+response also ends the burst with status 4, and its report still waits for
+the response.
+
+Halt
+~~~~
+
+An error response on a report write cannot be reported in the ring, and
+neither can a report that fails its parity check when it leaves the report
+queue (the latter is not written). Either halts the block with cause 1
+(``FATAL_ADDR`` is the report's address). In the cycle after the cause,
+``STATUS.halted`` and ``IRQ_STATUS[1]`` are set and ``FATAL_INFO`` takes the
+cause and the current ``DESC_HEAD``. The block then stops fetching, stops
+every running burst, drops every fetched descriptor, slot and queued report,
+and waits for its outstanding reads and writes, with ``STATUS.busy`` set.
+When drained it sets ``FATAL_INFO[16:8]`` to ``RPT_TAIL`` and is no longer
+busy. No report is written after the halt. A burst without a report written
+before the halt gets none, and its LLR bytes may be partly written, so
+firmware runs it again. A ``RING_SIZE`` write restarts the block. Channels
+stay enabled through a halt, and the time base keeps counting.
+
+Recovery
+~~~~~~~~
+
+After any error or abort, the next burst of the channel runs exactly as it
+would after a reset of the channel by ``CH_ENABLE``, except that the channel's
+sample index keeps counting. A burst never consumes RAM contents written for
+an earlier burst.
 
 Parity and error injection
 --------------------------
 
+Each parity-protected store belongs to a group. ``ERR_INJECT`` selects one.
+
+=====  ===========  ===========================================================
+group  name         store
+=====  ===========  ===========================================================
+1      MF           matched-filter delay lines
+2      SBUF         sample buffers
+3      SSTORE       symbol stores
+4      OUT          demapper output buffer
+5      DMA_RD       DMA descriptor read buffer
+6      RPT          report queue
+=====  ===========  ===========================================================
+
+A nonzero write arms a one-shot inversion: ``inject_arm`` is high towards the
+unit that owns the group. The next write into any store of that group stores
+inverted parity, the unit pulses ``inject_taken``, and ``ERR_INJECT`` reads 0
+from the cycle after. Writing 0 disarms. A write to ``ERR_INJECT`` in the
+cycle of ``inject_taken`` is kept, and arms for a later write. What a bad
+word does in each store is given in that store's section. A bad word in the
+DMA descriptor read buffer ends the descriptor's burst with status 2 and
+detail 3. A bad word in the report queue halts the block.
+
+The DMA checks every LLR beat when it leaves the DMA's write buffer, and takes
+a beat that the demapper marked bad (``err``) as failed too. A failed beat
+never reaches memory. An AXI4 burst cannot be cut short, so that beat and
+every later beat of the same request go out with ``WSTRB`` zero, including the
+beats of bursts issued afterwards, and the request ends as it would have
+without the error. Its response is returned with the parity flag, which ends
+the burst with status 2 and detail 2, and the request adds nothing to
+``llr_bytes``. If the same request also receives an error response, the
+parity error is reported.
+
 Accesses that meet
 ------------------
+
+* A ``DESC_TAIL`` write in the same cycle as a fetch decision is seen by the
+  fetch logic in the next cycle. No doorbell is lost. A write of the current
+  ``DESC_HEAD`` value while a fetch has been decided but ``DESC_HEAD`` has not
+  yet advanced gets ``o_pslverr``.
+* An ``RPT_HEAD`` write in the cycle in which ``RPT_TAIL`` advances is
+  applied. ``IRQ_STATUS[0]`` and the ring-space check use both new values from
+  the next cycle on.
+* An ``ABORT`` write in the cycle in which the named burst's report is queued
+  is an abort miss, and the burst reports its own outcome. An ``ABORT`` write
+  and an error of the same burst in one cycle give the error.
+* Several causes of one burst in one cycle are ranked: bus error, parity
+  error, overrun, watchdog, abort, no UW.
+* A ``CH_ENABLE`` write that disables a channel in the cycle in which its
+  oldest descriptor is checked makes that descriptor fail check 2.
+* An ``IRQ_STATUS`` clear in the cycle of a hardware event on the same bit
+  leaves the bit set.
+* A counter clear in the cycle of a count leaves the counter at 1.
+* A ``TIME_LO`` or ``TIME_HI`` write in a cycle with ``i_smp_valid`` high wins
+  and the sample is not counted.
+* ``ERR_INJECT`` written in the cycle of ``inject_taken`` keeps the written
+  value.
+* A ring or channel register written at a time the register table forbids is
+  refused as stated there.
+
