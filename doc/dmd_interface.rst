@@ -181,15 +181,15 @@ offset   name               access  reset        fields
 
 Channel ``c`` (0 to 7) has four registers at ``0x100 + 16 * c``.
 
-=======  ==========  ======  ===========  ====================================
-offset   name        access  reset        fields
-=======  ==========  ======  ===========  ====================================
-+0x0     ``CH_R``    RW      4            [8:0] decimation R, 4 to 256
-+0x4     ``CH_GAIN`` RW      0            [15:0] gain, format in Front end
-+0x8     ``CH_CSET`` RW      0            [1:0] coefficient set
-+0xC     ``CH_NCO``  RW      0            [31:0] NCO frequency word, format
-                                          in Front end
-=======  ==========  ======  ===========  ====================================
+=======  ===========  ======  ===========  ===================================
+offset   name         access  reset        fields
+=======  ===========  ======  ===========  ===================================
++0x0     ``CH_R``     RW      4            [8:0] decimation R, 4 to 256
++0x4     ``CH_GAIN``  RW      0            [15:0] gain, format in Front end
++0x8     ``CH_CSET``  RW      0            [1:0] coefficient set
++0xC     ``CH_NCO``   RW      0            [31:0] NCO frequency word, format
+                                           in Front end
+=======  ===========  ======  ===========  ===================================
 
 The coefficient sets occupy ``COEF`` words 0 to 31 at ``0x200 + 4 * k`` (RW,
 reset 0). Word ``k`` holds coefficients ``2 * (k mod 8)`` in [15:0] and
