@@ -1,2 +1,14 @@
 rtl/wfec_pkg.sv
 rtl/wfec_dmd_pkg.sv
+rtl/wfec_ram_tile.sv
+rtl/wfec_ram_sp.sv
+rtl/wfec_ram_2p.sv
+rtl/wfec_fifo.sv
+rtl/wfec_fifo_ram.sv
+rtl/wfec_dmd_ctrl_regs.sv
+rtl/wfec_dmd_ctrl_conv.sv
+rtl/wfec_dmd_ctrl_fetch.sv
+rtl/wfec_dmd_ctrl_chan.sv
+rtl/wfec_dmd_ctrl_rpt.sv
+rtl/wfec_dmd_ctrl_halt.sv
+rtl/wfec_dmd_ctrl.sv

@@ -200,7 +200,7 @@ package wfec_dmd_pkg;
   } dmd_sbuf_word_t;
 
   typedef struct packed {
-    logic [CH_W-1:0] ch;
+    logic [CH_W-1:0]   ch;
     logic [SIDX_W-1:0] idx;
   } dmd_sbuf_rd_t;
 
@@ -282,5 +282,47 @@ package wfec_dmd_pkg;
     logic last;
     logic err;
   } dmd_wr_resp_t;
+
+  // wfec_dmd_ctrl
+  parameter int unsigned SPAN_LEAD = 2;
+  parameter int unsigned SPAN_LAG = 2;
+  parameter int unsigned GROUPS = 7;
+  parameter int unsigned RPT_QUEUE = 4;
+  parameter int unsigned D1_START_LSB = 0;
+  parameter int unsigned D3_ADDR_LSB = 0;
+  parameter int unsigned CHECK_W = 4;
+  parameter int unsigned WDOG_W = 32;
+  parameter int unsigned LLR_OUT_W = 5;
+
+  typedef enum logic [2:0] {
+    SLOT_FREE    = 3'd0,
+    SLOT_PENDING = 3'd1,
+    SLOT_RUN     = 3'd2,
+    SLOT_WRITE   = 3'd3,
+    SLOT_DONE    = 3'd4
+  } dmd_slot_e;
+
+  // report fields before the phase bit is added
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [CH_W-1:0] ch;
+    dmd_status_e status;
+    logic [7:0] detail;
+    logic [31:0] metric;
+    logic [31:0] thr_prod;
+    logic signed [15:0] offset;
+    logic signed [15:0] freq;
+    logic signed [15:0] phase;
+    logic [15:0] amp;
+    logic [15:0] esn0;
+    logic signed [15:0] rate;
+    logic [LLR_BYTES_W-1:0] llr_bytes;
+    logic [GAIN_W-1:0] gain;
+  } dmd_rpt_t;
+
+  // time of sample 0 of a channel after the enable time, in input samples
+  function automatic logic [TB_W-1:0] sample0_delay(input logic [R_W-1:0] r);
+    return TB_W'({r, 1'b0}) - TB_W'(1);
+  endfunction
 
 endpackage

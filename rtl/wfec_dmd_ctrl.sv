@@ -1,0 +1,328 @@
+module wfec_dmd_ctrl
+  import wfec_dmd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // apb
+    input  logic              i_psel,
+    input  logic              i_penable,
+    input  logic              i_pwrite,
+    input  logic [APB_AW-1:0] i_paddr,
+    input  logic [APB_DW-1:0] i_pwdata,
+    input  logic [       3:0] i_pstrb,
+    output logic [APB_DW-1:0] o_prdata,
+    output logic              o_pready,
+    output logic              o_pslverr,
+
+    input  logic i_smp_valid,
+    output logic o_irq,
+
+    // sample path settings
+    output logic [ CHANNELS-1:0]                           o_ch_enable,
+    output logic [ CHANNELS-1:0][     R_W-1:0]             o_ch_r,
+    output logic [ CHANNELS-1:0][  GAIN_W-1:0]             o_ch_gain,
+    output logic [ CHANNELS-1:0][   NCO_W-1:0]             o_ch_nco,
+    output logic [ CHANNELS-1:0][  CSET_W-1:0]             o_ch_cset,
+    output logic [COEF_SETS-1:0][MF_COEFS-1:0][COEF_W-1:0] o_coef,
+    input  logic [ CHANNELS-1:0][  LOAD_W-1:0]             i_ch_load,
+    output logic [ UW_SLOTS-1:0][2*UW_MAX-1:0]             o_uw,
+    output logic [         31:0]                           o_threshold,
+    output logic [         31:0]                           o_loop_gain,
+    output logic [     TB_W-1:0]                           o_time,
+
+    // burst flow
+    output logic            [CHANNELS-1:0]             o_arm,
+    output dmd_burst_t      [CHANNELS-1:0]             o_burst,
+    output logic            [CHANNELS-1:0]             o_active_valid,
+    output dmd_burst_t      [CHANNELS-1:0]             o_active,
+    output logic            [CHANNELS-1:0][GAIN_W-1:0] o_llr_gain,
+    output logic            [CHANNELS-1:0]             o_stop,
+    input  logic            [CHANNELS-1:0]             i_armed,
+    input  logic            [CHANNELS-1:0]             i_late,
+    input  logic            [CHANNELS-1:0]             i_overrun,
+    input  logic                                       i_acq_done,
+    input  logic            [    CH_W-1:0]             i_acq_ch,
+    input  dmd_acq_result_t                            i_acq_result,
+    input  logic            [CHANNELS-1:0][      15:0] i_trk_rate,
+
+    // parity injection
+    output logic [GROUPS-1:0] o_inject_arm,
+    input  logic [GROUPS-1:0] i_inject_taken,
+
+    // dma
+    output logic                                            o_desc_rd_valid,
+    output logic         [          AXI_AW-1:0]             o_desc_rd_addr,
+    input  logic                                            i_desc_rd_ready,
+    input  logic                                            i_desc_beat_valid,
+    input  logic         [          AXI_DW-1:0]             i_desc_beat_data,
+    input  logic                                            i_desc_beat_err,
+    input  logic                                            i_desc_beat_parity,
+    input  logic         [                 1:0]             i_desc_beat_resp,
+    input  logic                                            i_desc_beat_last,
+    output logic                                            o_rpt_wr_valid,
+    output logic         [          AXI_AW-1:0]             o_rpt_wr_addr,
+    output logic         [RPT_BYTES/AXI_SW-1:0][AXI_DW-1:0] o_rpt_wr_data,
+    input  logic                                            i_rpt_wr_ready,
+    input  logic                                            i_rpt_resp_valid,
+    input  logic                                            i_rpt_resp_err,
+    input  logic                                            i_llr_take,
+    input  logic         [            CH_W-1:0]             i_llr_take_ch,
+    input  logic                                            i_llr_take_last,
+    input  logic                                            i_wr_resp_valid,
+    input  dmd_wr_resp_t                                    i_wr_resp,
+    input  logic                                            i_wr_resp_parity,
+    input  logic                                            i_dma_idle
+);
+
+  localparam int unsigned RPT_GROUP = 32'(GRP_RPT);
+
+  logic enable;
+  logic [AXI_AW-1:0] desc_base;
+  logic [AXI_AW-1:0] rpt_base;
+  logic [3:0] ring_log2;
+  logic [PTR_W-1:0] desc_tail;
+  logic [PTR_W-1:0] desc_head;
+  logic [PTR_W-1:0] rpt_head;
+  logic [PTR_W-1:0] rpt_tail;
+  logic ring_restart;
+  logic [WDOG_W-1:0] wdog_limit;
+  logic abort_valid;
+  logic [TAG_W-1:0] abort_tag;
+  logic abort_hit;
+  logic fetch_abort_hit;
+  logic [CHANNELS-1:0] chan_abort_hit;
+  logic [GROUPS-1:0] inject_arm;
+  logic [GROUPS-1:0] inject_taken;
+  logic rpt_inject_taken;
+  logic [CHANNELS-1:0][TB_W-1:0] ch_start;
+  logic [UW_SLOTS-1:0] uw_written;
+  logic [CHANNELS-1:0][UW_SLOTS-1:0] chan_uw_busy;
+  logic [UW_SLOTS-1:0] uw_busy;
+
+  logic fetch_pending;
+  logic fetch_busy;
+  logic [CHANNELS-1:0] dispatch;
+  dmd_burst_t dispatch_burst;
+  logic [CHANNELS-1:0] slot_free;
+  logic [CHANNELS-1:0] chan_busy;
+
+  logic [CHANNELS:0] rpt_valid;
+  dmd_rpt_t [CHANNELS:0] rpt;
+  logic [CHANNELS:0] rpt_ready;
+  logic rpt_busy;
+  logic count_late;
+  logic count_missed;
+  logic count_overrun;
+
+  logic fatal;
+  logic [AXI_AW-1:0] fatal_addr_in;
+  logic halted;
+  logic flush;
+  logic draining;
+  logic [31:0] fatal_info;
+  logic [AXI_AW-1:0] fatal_addr;
+  logic busy;
+
+  assign busy = fetch_busy || chan_busy != '0 || rpt_busy || draining;
+  assign abort_hit = fetch_abort_hit || chan_abort_hit != '0;
+
+  always_comb begin
+    uw_busy = '0;
+    for (int c = 0; c < CHANNELS; c++) uw_busy = uw_busy | chan_uw_busy[c];
+  end
+
+  // the report queue is the controller's own injection group
+  always_comb begin
+    inject_taken = i_inject_taken;
+    inject_taken[RPT_GROUP] = rpt_inject_taken;
+    o_inject_arm = inject_arm;
+    o_inject_arm[RPT_GROUP] = 1'b0;
+  end
+
+  wfec_dmd_ctrl_regs u_regs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .i_pstrb        (i_pstrb),
+      .o_prdata       (o_prdata),
+      .o_pready       (o_pready),
+      .o_pslverr      (o_pslverr),
+      .i_smp_valid    (i_smp_valid),
+      .i_desc_head    (desc_head),
+      .i_rpt_tail     (rpt_tail),
+      .i_fetch_pending(fetch_pending),
+      .i_busy         (busy),
+      .i_halted       (halted),
+      .i_fatal_info   (fatal_info),
+      .i_fatal_addr   (fatal_addr),
+      .i_fatal_event  (flush),
+      .i_abort_hit    (abort_hit),
+      .i_count_late   (count_late),
+      .i_count_missed (count_missed),
+      .i_count_overrun(count_overrun),
+      .i_ch_load      (i_ch_load),
+      .i_uw_busy      (uw_busy),
+      .i_inject_taken (inject_taken),
+      .o_enable       (enable),
+      .o_desc_base    (desc_base),
+      .o_rpt_base     (rpt_base),
+      .o_ring_log2    (ring_log2),
+      .o_desc_tail    (desc_tail),
+      .o_rpt_head     (rpt_head),
+      .o_ring_restart (ring_restart),
+      .o_wdog_limit   (wdog_limit),
+      .o_abort_valid  (abort_valid),
+      .o_abort_tag    (abort_tag),
+      .o_inject_arm   (inject_arm),
+      .o_time         (o_time),
+      .o_ch_enable    (o_ch_enable),
+      .o_ch_start     (ch_start),
+      .o_ch_r         (o_ch_r),
+      .o_ch_gain      (o_ch_gain),
+      .o_ch_cset      (o_ch_cset),
+      .o_ch_nco       (o_ch_nco),
+      .o_coef         (o_coef),
+      .o_uw           (o_uw),
+      .o_uw_written   (uw_written),
+      .o_threshold    (o_threshold),
+      .o_loop_gain    (o_loop_gain),
+      .o_irq          (o_irq)
+  );
+
+  wfec_dmd_ctrl_fetch u_fetch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_enable       (enable),
+      .i_halted       (halted),
+      .i_flush        (flush),
+      .i_ring_restart (ring_restart),
+      .i_desc_base    (desc_base),
+      .i_ring_log2    (ring_log2),
+      .i_desc_tail    (desc_tail),
+      .i_rpt_tail     (rpt_tail),
+      .o_desc_head    (desc_head),
+      .o_fetch_pending(fetch_pending),
+      .o_busy         (fetch_busy),
+      .o_rd_valid     (o_desc_rd_valid),
+      .o_rd_addr      (o_desc_rd_addr),
+      .i_rd_ready     (i_desc_rd_ready),
+      .i_beat_valid   (i_desc_beat_valid),
+      .i_beat_data    (i_desc_beat_data),
+      .i_beat_err     (i_desc_beat_err),
+      .i_beat_parity  (i_desc_beat_parity),
+      .i_beat_resp    (i_desc_beat_resp),
+      .i_beat_last    (i_desc_beat_last),
+      .i_ch_enable    (o_ch_enable),
+      .i_ch_r         (o_ch_r),
+      .i_ch_start     (ch_start),
+      .i_uw_written   (uw_written),
+      .i_time         (o_time),
+      .o_dispatch     (dispatch),
+      .o_burst        (dispatch_burst),
+      .i_slot_free    (slot_free),
+      .i_abort_valid  (abort_valid),
+      .i_abort_tag    (abort_tag),
+      .o_abort_hit    (fetch_abort_hit),
+      .o_rpt_valid    (rpt_valid[0]),
+      .o_rpt          (rpt[0]),
+      .i_rpt_ready    (rpt_ready[0])
+  );
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
+    wfec_dmd_ctrl_chan u_chan (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_dispatch      (dispatch[c]),
+        .i_burst         (dispatch_burst),
+        .o_slot_free     (slot_free[c]),
+        .o_arm           (o_arm[c]),
+        .o_pending       (o_burst[c]),
+        .o_active_valid  (o_active_valid[c]),
+        .o_active        (o_active[c]),
+        .o_llr_gain      (o_llr_gain[c]),
+        .o_stop          (o_stop[c]),
+        .i_armed         (i_armed[c]),
+        .i_late          (i_late[c]),
+        .i_overrun       (i_overrun[c]),
+        .i_acq_done      (i_acq_done && i_acq_ch == CH_W'(c)),
+        .i_acq_result    (i_acq_result),
+        .i_trk_rate      (i_trk_rate[c]),
+        .i_llr_take      (i_llr_take && i_llr_take_ch == CH_W'(c)),
+        .i_llr_take_last (i_llr_take_last),
+        .i_wr_resp_valid (i_wr_resp_valid && i_wr_resp.ch == CH_W'(c)),
+        .i_wr_resp       (i_wr_resp),
+        .i_wr_resp_parity(i_wr_resp_parity),
+        .i_wdog_limit    (wdog_limit),
+        .i_abort_valid   (abort_valid),
+        .i_abort_tag     (abort_tag),
+        .o_abort_hit     (chan_abort_hit[c]),
+        .i_ch_enable     (o_ch_enable[c]),
+        .i_flush         (flush),
+        .i_halted        (halted),
+        .o_rpt_valid     (rpt_valid[c+1]),
+        .o_rpt           (rpt[c+1]),
+        .i_rpt_ready     (rpt_ready[c+1]),
+        .o_uw_busy       (chan_uw_busy[c]),
+        .o_busy          (chan_busy[c])
+    );
+  end
+
+  wfec_dmd_ctrl_rpt u_rpt (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (rpt_valid),
+      .i_rpt          (rpt),
+      .o_ready        (rpt_ready),
+      .i_halted       (halted),
+      .i_flush        (flush),
+      .i_ring_restart (ring_restart),
+      .i_rpt_base     (rpt_base),
+      .i_ring_log2    (ring_log2),
+      .i_rpt_head     (rpt_head),
+      .o_rpt_tail     (rpt_tail),
+      .i_inject_arm   (inject_arm[RPT_GROUP]),
+      .o_inject_taken (rpt_inject_taken),
+      .o_wr_valid     (o_rpt_wr_valid),
+      .o_wr_addr      (o_rpt_wr_addr),
+      .o_wr_data      (o_rpt_wr_data),
+      .i_wr_ready     (i_rpt_wr_ready),
+      .i_wr_resp_valid(i_rpt_resp_valid),
+      .i_wr_resp_err  (i_rpt_resp_err),
+      .o_count_late   (count_late),
+      .o_count_missed (count_missed),
+      .o_count_overrun(count_overrun),
+      .o_fatal        (fatal),
+      .o_fatal_addr   (fatal_addr_in),
+      .o_busy         (rpt_busy)
+  );
+
+  wfec_dmd_ctrl_halt u_halt (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_fatal       (fatal),
+      .i_fatal_addr  (fatal_addr_in),
+      .i_desc_head   (desc_head),
+      .i_rpt_tail    (rpt_tail),
+      .i_ring_restart(ring_restart),
+      .i_quiet       (i_dma_idle && !fetch_busy),
+      .o_halted      (halted),
+      .o_flush       (flush),
+      .o_draining    (draining),
+      .o_fatal_info  (fatal_info),
+      .o_fatal_addr  (fatal_addr)
+  );
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dispatch));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rpt_ready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halted |-> !o_desc_rd_valid || $past(
+      o_desc_rd_valid
+  ));
+`endif
+
+endmodule
