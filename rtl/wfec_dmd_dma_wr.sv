@@ -1,0 +1,396 @@
+module wfec_dmd_dma_wr
+  import wfec_dmd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // report writes
+    input  logic                                    i_rpt_valid,
+    input  logic [          AXI_AW-1:0]             i_rpt_addr,
+    input  logic [RPT_BYTES/AXI_SW-1:0][AXI_DW-1:0] i_rpt_data,
+    output logic                                    o_rpt_ready,
+    output logic                                    o_rpt_resp_valid,
+    output logic                                    o_rpt_resp_err,
+
+    // llr writes
+    input  logic                    i_llr_valid,
+    input  dmd_wr_req_t             i_llr_req,
+    output logic                    o_llr_ready,
+    input  logic                    i_beat_valid,
+    input  dmd_wr_beat_t            i_beat,
+    output logic                    o_beat_ready,
+    output logic                    o_llr_take,
+    output logic         [CH_W-1:0] o_llr_take_ch,
+    output logic                    o_llr_take_last,
+    output logic                    o_resp_valid,
+    output dmd_wr_resp_t            o_resp,
+    output logic                    o_resp_parity,
+
+    // axi write channels
+    output logic [AXI_IDW-1:0] o_awid,
+    output logic [ AXI_AW-1:0] o_awaddr,
+    output logic [        7:0] o_awlen,
+    output logic [        2:0] o_awsize,
+    output logic [        1:0] o_awburst,
+    output logic               o_awlock,
+    output logic [        3:0] o_awcache,
+    output logic [        2:0] o_awprot,
+    output logic               o_awvalid,
+    input  logic               i_awready,
+    output logic [ AXI_DW-1:0] o_wdata,
+    output logic [ AXI_SW-1:0] o_wstrb,
+    output logic               o_wlast,
+    output logic               o_wvalid,
+    input  logic               i_wready,
+    input  logic [AXI_IDW-1:0] i_bid,
+    input  logic [        1:0] i_bresp,
+    input  logic               i_bvalid,
+    output logic               o_bready,
+
+    output logic o_idle
+);
+
+  localparam int unsigned BEATS_W = 5;
+  localparam int unsigned LEN_W = $clog2(AXI_MAX_BEATS);
+  localparam int unsigned BEAT_LSB = $clog2(AXI_SW);
+  localparam int unsigned OUT_W = $clog2(AXI_MAX_WR + 1);
+  localparam int unsigned RPT_BEATS = RPT_BYTES / AXI_SW;
+  localparam int unsigned RPT_BEAT_W = $clog2(RPT_BEATS);
+  localparam logic [AXI_IDW-1:0] WRITE_ID = AXI_IDW'(1);
+  localparam logic [2:0] SIZE_8 = 3'd3;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [3:0] CACHE_MOD = 4'b0010;
+  localparam logic [2:0] PROT_NS = 3'b010;
+
+  // one axi burst of a request, in issue order
+  typedef struct packed {
+    logic report;
+    logic final_burst;
+    logic [BEATS_W-1:0] beats;
+    logic [BEATS_W-1:0] req_beats;
+    logic [CH_W-1:0] ch;
+    logic [3:0] pad_bytes;
+    logic last;
+  } burst_t;
+
+  logic ready_arm_r, ready_r;
+  logic cur_valid_r, cur_valid_nxt;
+  logic cur_report_r, cur_report_nxt;
+  logic [AXI_AW-1:0] cur_addr_r, cur_addr_nxt;
+  logic [BEATS_W-1:0] cur_left_r, cur_left_nxt;
+  logic [BEATS_W-1:0] cur_beats_r, cur_beats_nxt;
+  logic [CH_W-1:0] cur_ch_r, cur_ch_nxt;
+  logic [3:0] cur_pad_r, cur_pad_nxt;
+  logic cur_last_r, cur_last_nxt;
+  logic aw_valid_r, aw_valid_nxt;
+  logic [AXI_AW-1:0] aw_addr_r, aw_addr_nxt;
+  logic [LEN_W-1:0] aw_len_r, aw_len_nxt;
+  logic [OUT_W-1:0] out_r, out_nxt;
+  logic [BEATS_W-1:0] wbeat_r, wbeat_nxt;
+  logic bad_r, bad_nxt;
+  logic resp_err_r, resp_err_nxt;
+  logic [RPT_BEATS-1:0][AXI_DW-1:0] rpt_data_r;
+
+  logic take_rpt;
+  logic take_llr;
+  logic [BEATS_W-1:0] room;
+  logic [BEATS_W-1:0] burst_beats;
+  logic burst_final;
+  logic issue;
+  burst_t issue_burst;
+  burst_t w_head;
+  burst_t b_head;
+  logic w_empty;
+  logic w_full;
+  logic b_empty;
+  logic b_full;
+  logic w_fire;
+  logic w_done;
+  logic beat_bad;
+  logic b_fire;
+  logic b_err;
+  logic parity_push;
+  logic parity_in;
+  logic parity_head;
+  logic parity_empty;
+  logic parity_full;
+  logic [$clog2(AXI_MAX_WR+1)-1:0] w_count;
+  logic [$clog2(AXI_MAX_WR+1)-1:0] b_count;
+  logic [$clog2(AXI_MAX_WR+2)-1:0] parity_count;
+
+  // requests, reports first
+  assign take_rpt = ready_r && !cur_valid_r && i_rpt_valid;
+  assign take_llr = ready_r && !cur_valid_r && !i_rpt_valid && i_llr_valid;
+  assign o_rpt_ready = take_rpt;
+  assign o_llr_ready = take_llr;
+  assign o_llr_take = take_llr;
+  assign o_llr_take_ch = i_llr_req.ch;
+  assign o_llr_take_last = i_llr_req.last;
+
+  // split at 128-byte boundaries
+  assign room = BEATS_W'(AXI_MAX_BEATS) - BEATS_W'(cur_addr_r[BEAT_LSB+:LEN_W]);
+  assign burst_final = cur_left_r <= room;
+  assign burst_beats = burst_final ? cur_left_r : room;
+  assign issue = cur_valid_r && (!aw_valid_r || i_awready) && 32'(out_r) < AXI_MAX_WR &&
+                 !w_full && !b_full;
+
+  always_comb begin
+    issue_burst = '0;
+    issue_burst.report = cur_report_r;
+    issue_burst.final_burst = burst_final;
+    issue_burst.beats = burst_beats;
+    issue_burst.req_beats = cur_beats_r;
+    issue_burst.ch = cur_ch_r;
+    issue_burst.pad_bytes = cur_pad_r;
+    issue_burst.last = cur_last_r;
+  end
+
+  always_comb begin
+    cur_valid_nxt = cur_valid_r;
+    cur_report_nxt = cur_report_r;
+    cur_addr_nxt = cur_addr_r;
+    cur_left_nxt = cur_left_r;
+    cur_beats_nxt = cur_beats_r;
+    cur_ch_nxt = cur_ch_r;
+    cur_pad_nxt = cur_pad_r;
+    cur_last_nxt = cur_last_r;
+    aw_valid_nxt = aw_valid_r;
+    aw_addr_nxt = aw_addr_r;
+    aw_len_nxt = aw_len_r;
+    out_nxt = out_r;
+
+    if (take_rpt) begin
+      cur_valid_nxt = 1'b1;
+      cur_report_nxt = 1'b1;
+      cur_addr_nxt = i_rpt_addr;
+      cur_left_nxt = BEATS_W'(RPT_BEATS);
+      cur_beats_nxt = BEATS_W'(RPT_BEATS);
+      cur_ch_nxt = '0;
+      cur_pad_nxt = '0;
+      cur_last_nxt = 1'b0;
+    end
+    if (take_llr) begin
+      cur_valid_nxt = 1'b1;
+      cur_report_nxt = 1'b0;
+      cur_addr_nxt = i_llr_req.addr;
+      cur_left_nxt = i_llr_req.beats;
+      cur_beats_nxt = i_llr_req.beats;
+      cur_ch_nxt = i_llr_req.ch;
+      cur_pad_nxt = i_llr_req.pad_bytes;
+      cur_last_nxt = i_llr_req.last;
+    end
+
+    if (aw_valid_r && i_awready) aw_valid_nxt = 1'b0;
+    if (issue) begin
+      aw_valid_nxt = 1'b1;
+      aw_addr_nxt  = cur_addr_r;
+      aw_len_nxt   = LEN_W'(burst_beats - BEATS_W'(1));
+      cur_addr_nxt = cur_addr_r + (AXI_AW'(burst_beats) << BEAT_LSB);
+      cur_left_nxt = cur_left_r - burst_beats;
+      if (burst_final) cur_valid_nxt = 1'b0;
+      out_nxt = out_nxt + OUT_W'(1);
+    end
+    if (b_fire) out_nxt = out_nxt - OUT_W'(1);
+  end
+
+  wfec_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(AXI_MAX_WR)
+  ) u_w_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
+      .i_push (issue),
+      .i_wdata(issue_burst),
+      .i_pop  (w_done),
+      .o_rdata(w_head),
+      .o_empty(w_empty),
+      .o_full (w_full),
+      .o_count(w_count)
+  );
+
+  wfec_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(AXI_MAX_WR)
+  ) u_b_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
+      .i_push (issue),
+      .i_wdata(issue_burst),
+      .i_pop  (b_fire),
+      .o_rdata(b_head),
+      .o_empty(b_empty),
+      .o_full (b_full),
+      .o_count(b_count)
+  );
+
+  // write data; a bad beat and every later beat of its request carry no strobes
+  assign beat_bad = !w_head.report && i_beat.err;
+  assign o_wvalid = !w_empty && (w_head.report || i_beat_valid);
+  assign o_wlast = wbeat_r == w_head.beats - BEATS_W'(1);
+  assign o_wdata = w_head.report ? rpt_data_r[RPT_BEAT_W'(wbeat_r)] : i_beat.data;
+  assign w_fire = o_wvalid && i_wready;
+  assign w_done = w_fire && o_wlast;
+  assign o_beat_ready = !w_empty && !w_head.report && i_wready;
+
+  always_comb begin
+    if (bad_r || beat_bad) o_wstrb = '0;
+    else if (w_head.final_burst && o_wlast) o_wstrb = AXI_SW'({AXI_SW{1'b1}} >> w_head.pad_bytes);
+    else o_wstrb = '1;
+  end
+
+  always_comb begin
+    wbeat_nxt = wbeat_r;
+    bad_nxt   = bad_r;
+    if (w_fire) begin
+      wbeat_nxt = o_wlast ? '0 : wbeat_r + BEATS_W'(1);
+      if (beat_bad) bad_nxt = 1'b1;
+      if (w_done && w_head.final_burst) bad_nxt = 1'b0;
+    end
+  end
+
+  // the parity outcome of each request waits for its last response
+  assign parity_push = w_done && w_head.final_burst;
+  assign parity_in   = bad_r || (w_fire && beat_bad);
+
+  wfec_fifo #(
+      .WIDTH(1),
+      .DEPTH(AXI_MAX_WR + 1)
+  ) u_parity (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
+      .i_push (parity_push),
+      .i_wdata(parity_in),
+      .i_pop  (b_fire && b_head.final_burst),
+      .o_rdata(parity_head),
+      .o_empty(parity_empty),
+      .o_full (parity_full),
+      .o_count(parity_count)
+  );
+
+  // responses, in order
+  assign b_fire = i_bvalid && o_bready;
+  assign b_err  = i_bresp[1];
+
+  always_comb begin
+    resp_err_nxt = resp_err_r;
+    if (b_fire) begin
+      resp_err_nxt = b_head.final_burst ? 1'b0 : (resp_err_r || b_err);
+    end
+  end
+
+  always_comb begin
+    o_resp = '0;
+    o_resp.ch = b_head.ch;
+    o_resp.beats = b_head.req_beats;
+    o_resp.pad_bytes = b_head.pad_bytes;
+    o_resp.last = b_head.last;
+    o_resp.err = resp_err_r || b_err;
+  end
+
+  assign o_resp_valid = b_fire && b_head.final_burst && !b_head.report;
+  assign o_resp_parity = parity_head;
+  assign o_rpt_resp_valid = b_fire && b_head.final_burst && b_head.report;
+  assign o_rpt_resp_err = resp_err_r || b_err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_arm_r <= 1'b0;
+      ready_r <= 1'b0;
+      cur_valid_r <= 1'b0;
+      cur_report_r <= 1'b0;
+      cur_addr_r <= '0;
+      cur_left_r <= '0;
+      cur_beats_r <= '0;
+      cur_ch_r <= '0;
+      cur_pad_r <= '0;
+      cur_last_r <= 1'b0;
+      aw_valid_r <= 1'b0;
+      aw_addr_r <= '0;
+      aw_len_r <= '0;
+      out_r <= '0;
+      wbeat_r <= '0;
+      bad_r <= 1'b0;
+      resp_err_r <= 1'b0;
+    end else begin
+      ready_arm_r <= 1'b1;
+      ready_r <= ready_arm_r;
+      cur_valid_r <= cur_valid_nxt;
+      cur_report_r <= cur_report_nxt;
+      cur_addr_r <= cur_addr_nxt;
+      cur_left_r <= cur_left_nxt;
+      cur_beats_r <= cur_beats_nxt;
+      cur_ch_r <= cur_ch_nxt;
+      cur_pad_r <= cur_pad_nxt;
+      cur_last_r <= cur_last_nxt;
+      aw_valid_r <= aw_valid_nxt;
+      aw_addr_r <= aw_addr_nxt;
+      aw_len_r <= aw_len_nxt;
+      out_r <= out_nxt;
+      wbeat_r <= wbeat_nxt;
+      bad_r <= bad_nxt;
+      resp_err_r <= resp_err_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_rpt) rpt_data_r <= i_rpt_data;
+  end
+
+  assign o_awid = WRITE_ID;
+  assign o_awaddr = aw_addr_r;
+  assign o_awlen = 8'(aw_len_r);
+  assign o_awsize = SIZE_8;
+  assign o_awburst = BURST_INCR;
+  assign o_awlock = 1'b0;
+  assign o_awcache = CACHE_MOD;
+  assign o_awprot = PROT_NS;
+  assign o_awvalid = aw_valid_r;
+  assign o_bready = ready_r && i_rst_n;
+  assign o_idle = !cur_valid_r && !aw_valid_r && out_r == '0 && w_empty;
+
+  // okay and exokay differ in bit 0 only, the other fields ride along for the write side
+  logic unused;
+  assign unused = ^{
+    i_bid,
+    i_bresp[0],
+    w_head.req_beats,
+    w_head.ch,
+    w_head.last,
+    b_head.beats,
+    w_count,
+    b_count,
+    parity_count
+  };
+
+`ifndef SYNTHESIS
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned PAGE_W = $clog2(PAGE_BYTES);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_r) <= AXI_MAX_WR);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid |-> !b_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   b_fire && b_head.final_burst |-> !parity_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) parity_push |-> !parity_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_awvalid && !i_awready |=> o_awvalid && $stable(
+      {o_awaddr, o_awlen}
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wvalid && !i_wready |=> o_wvalid && $stable(
+      o_wdata
+  ) || !w_head.report);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_awvalid |-> 32'(o_awaddr[BEAT_LSB+:LEN_W]) + 32'(o_awlen) < AXI_MAX_BEATS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_awvalid |-> 32'(o_awaddr[PAGE_W-1:0]) + AXI_SW * (32'(o_awlen) + 1) <= PAGE_BYTES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_llr_valid && o_llr_ready |-> i_llr_req.beats != '0 &&
+                   32'(i_llr_req.beats) <= AXI_MAX_BEATS && i_llr_req.addr[BEAT_LSB-1:0] == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_ready && i_beat_valid |-> w_fire);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_awvalid && !o_wvalid && !o_bready);
+`endif
+
+endmodule
