@@ -509,8 +509,8 @@ status  cause            action                     detail
 ======  ===============  =========================  ===========================
 1       error response   stop the burst, drain its  [3:0] 0 descriptor read, 1
         on the           writes                     LLR write. [5:4] the
-        descriptor read                             response
-        or an LLR write
+        descriptor read                             response of a descriptor
+        or an LLR write                             read, 0 for an LLR write
 2       parity error     stop the burst, drain its  [3:0] 1 acquisition result,
                          writes                     2 LLR write, 3 descriptor
                                                     read
@@ -545,7 +545,10 @@ Abort
 ~~~~~
 
 A write to ``ABORT`` names a ring index. If a fetched burst with that index
-has not been queued for its report, it ends with status 5. A burst waiting for
+has not finished, it ends with status 5. A burst has finished once its
+outcome is decided and nothing of it is outstanding: a report waiting for the
+report queue, or a descriptor whose failed check or late placement is
+decided, counts as finished. A burst waiting for
 dispatch, or pending, is reported at once. A running burst is stopped and
 drained. A burst in write-out awaits its responses. Otherwise
 ``IRQ_STATUS[2]`` (abort miss) is set in the cycle after the access, so a
@@ -561,7 +564,7 @@ Watchdog
 ~~~~~~~~
 
 With ``WDOG_LIMIT`` nonzero, each burst counts the cycles from the cycle after
-its ``armed`` until its report is queued. A burst whose count reaches
+its ``armed`` until it finishes. A burst whose count reaches
 ``WDOG_LIMIT`` ends with status 4, stopped as for an abort if it is running.
 The count of a burst in write-out keeps running, so a bus that holds back a
 response also ends the burst with status 4, and its report still waits for
@@ -617,9 +620,9 @@ word does in each store is given in that store's section. A bad word in the
 DMA descriptor read buffer ends the descriptor's burst with status 2 and
 detail 3. A bad word in the report queue halts the block.
 
-The DMA checks every LLR beat when it leaves the DMA's write buffer, and takes
-a beat that the demapper marked bad (``err``) as failed too. A failed beat
-never reaches memory. An AXI4 burst cannot be cut short, so that beat and
+The DMA passes LLR beats from the demapper's output buffer to the W channel
+and takes a beat that the demapper marked bad (``err``) as failed. A failed
+beat never reaches memory. An AXI4 burst cannot be cut short, so that beat and
 every later beat of the same request go out with ``WSTRB`` zero, including the
 beats of bursts issued afterwards, and the request ends as it would have
 without the error. Its response is returned with the parity flag, which ends
@@ -637,8 +640,9 @@ Accesses that meet
 * An ``RPT_HEAD`` write in the cycle in which ``RPT_TAIL`` advances is
   applied. ``IRQ_STATUS[0]`` and the ring-space check use both new values from
   the next cycle on.
-* An ``ABORT`` write in the cycle in which the named burst's report is queued
-  is an abort miss, and the burst reports its own outcome. An ``ABORT`` write
+* An ``ABORT`` write in the cycle in which the named burst finishes is a hit
+  that changes nothing, and the burst reports its own outcome. From the next
+  cycle on it is an abort miss. An ``ABORT`` write
   and an error of the same burst in one cycle give the error.
 * Several causes of one burst in one cycle are ranked: bus error, parity
   error, overrun, watchdog, abort, no UW.
