@@ -190,7 +190,7 @@ module wfec_dmd_ctrl_fetch
       .i_start     (conv_start),
       .i_begin     (head_desc[1][D1_START_LSB+:TIME_W]),
       .i_now       (i_time),
-      .i_t0        (i_ch_start[head_ch] + sample0_delay(i_ch_r[head_ch])),
+      .i_t0        (i_ch_start[head_ch] - sample0_lead(i_ch_r[head_ch])),
       .i_r         (i_ch_r[head_ch]),
       .i_w         (head_desc[0][D0_W_LSB+:W_W]),
       .i_uw_len    (head_uw_len),

@@ -320,9 +320,11 @@ package wfec_dmd_pkg;
     logic [GAIN_W-1:0] gain;
   } dmd_rpt_t;
 
-  // time of sample 0 of a channel after the enable time, in input samples
-  function automatic logic [TB_W-1:0] sample0_delay(input logic [R_W-1:0] r);
-    return TB_W'({r, 1'b0}) - TB_W'(1);
+  // time of sample 0 of a channel before its enable time, floor(31 * R / 2) + 2
+  function automatic logic [TB_W-1:0] sample0_lead(input logic [R_W-1:0] r);
+    logic [R_W+4:0] times31;
+    times31 = {r, 5'd0} - {5'd0, r};
+    return TB_W'(times31 >> 1) + TB_W'(2);
   endfunction
 
 endpackage
