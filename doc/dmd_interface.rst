@@ -168,9 +168,9 @@ offset   name               access  reset        fields
 0x050    ``TIME_LO``        RW      0            [31:0] time base bits 31:0
 0x054    ``TIME_HI``        RW      0            [15:0] time base bits 47:32
 0x058    ``CH_ENABLE``      RW      0            [7:0] channel enables
-0x05C    ``THRESHOLD``      RW      0            [31:0] detection threshold,
+0x05C    ``THRESHOLD``      RW      0            [15:0] detection threshold,
                                                  format in Acquisition
-0x060    ``LOOP_GAIN``      RW      0            [31:0] timing-loop gains,
+0x060    ``LOOP_GAIN``      RW      0            [13:8] KI, [5:0] KP,
                                                  format in Timing recovery
 0x064    ``LATE_COUNT``     RW      0            [31:0] bursts reported late
 0x068    ``MISSED_COUNT``   RW      0            [31:0] bursts reported with

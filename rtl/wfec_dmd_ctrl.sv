@@ -33,7 +33,7 @@ module wfec_dmd_ctrl
 
     // burst flow
     output logic            [CHANNELS-1:0]             o_arm,
-    output dmd_burst_t      [CHANNELS-1:0]             o_burst,
+    output dmd_burst_t                                 o_burst,
     output logic            [CHANNELS-1:0]             o_active_valid,
     output dmd_burst_t      [CHANNELS-1:0]             o_active,
     output logic            [CHANNELS-1:0][GAIN_W-1:0] o_llr_gain,
@@ -106,6 +106,8 @@ module wfec_dmd_ctrl
   dmd_burst_t dispatch_burst;
   logic [CHANNELS-1:0] slot_free;
   logic [CHANNELS-1:0] chan_busy;
+  dmd_burst_t [CHANNELS-1:0] pending;
+  logic [CH_W-1:0] present_r;
 
   logic [CHANNELS:0] rpt_valid;
   dmd_rpt_t [CHANNELS:0] rpt;
@@ -123,6 +125,17 @@ module wfec_dmd_ctrl
   logic [31:0] fatal_info;
   logic [AXI_AW-1:0] fatal_addr;
   logic busy;
+
+  // pending bursts take turns on the shared bus, one channel a cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) present_r <= '0;
+    else present_r <= present_r + CH_W'(1);
+  end
+
+  always_comb begin
+    o_burst = pending[present_r];
+    o_burst.ch = present_r;
+  end
 
   assign busy = fetch_busy || chan_busy != '0 || rpt_busy || draining;
   assign abort_hit = fetch_abort_hit || chan_abort_hit != '0;
@@ -241,7 +254,7 @@ module wfec_dmd_ctrl
         .i_burst         (dispatch_burst),
         .o_slot_free     (slot_free[c]),
         .o_arm           (o_arm[c]),
-        .o_pending       (o_burst[c]),
+        .o_pending       (pending[c]),
         .o_active_valid  (o_active_valid[c]),
         .o_active        (o_active[c]),
         .o_llr_gain      (o_llr_gain[c]),

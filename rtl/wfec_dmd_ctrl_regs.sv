@@ -76,6 +76,8 @@ module wfec_dmd_ctrl_regs
   localparam int unsigned COEF_SET_LSB = $clog2(MF_COEFS / 2);
   localparam int unsigned COUNTERS = 3;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam logic [31:0] THRESHOLD_MASK = 32'h0000_FFFF;
+  localparam logic [31:0] LOOP_GAIN_MASK = 32'h0000_3F3F;
 
   typedef enum logic [1:0] {
     CH_FIELD_R    = 2'd0,
@@ -289,8 +291,8 @@ module wfec_dmd_ctrl_regs
           REG_WDOG_LIMIT: wdog_nxt = i_pwdata;
           REG_ABORT: o_abort_valid = 1'b1;
           REG_ERR_INJECT: inject_nxt = i_pwdata[3:0];
-          REG_THRESHOLD: threshold_nxt = i_pwdata;
-          REG_LOOP_GAIN: loop_gain_nxt = i_pwdata;
+          REG_THRESHOLD: threshold_nxt = i_pwdata & THRESHOLD_MASK;
+          REG_LOOP_GAIN: loop_gain_nxt = i_pwdata & LOOP_GAIN_MASK;
           REG_CH_ENABLE: begin
             ch_enable_nxt = i_pwdata[CHANNELS-1:0];
             for (int c = 0; c < CHANNELS; c++) begin
