@@ -15,3 +15,4 @@ rtl/wfec_dmd_ctrl.sv
 rtl/wfec_dmd_dma_rd.sv
 rtl/wfec_dmd_dma_wr.sv
 rtl/wfec_dmd_dma.sv
+rtl/wfec_dmd_top.sv
