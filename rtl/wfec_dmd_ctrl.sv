@@ -19,17 +19,17 @@ module wfec_dmd_ctrl
     output logic o_irq,
 
     // sample path settings
-    output logic [ CHANNELS-1:0]                           o_ch_enable,
-    output logic [ CHANNELS-1:0][     R_W-1:0]             o_ch_r,
-    output logic [ CHANNELS-1:0][  GAIN_W-1:0]             o_ch_gain,
-    output logic [ CHANNELS-1:0][   NCO_W-1:0]             o_ch_nco,
-    output logic [ CHANNELS-1:0][  CSET_W-1:0]             o_ch_cset,
-    output logic [COEF_SETS-1:0][MF_COEFS-1:0][COEF_W-1:0] o_coef,
-    input  logic [ CHANNELS-1:0][  LOAD_W-1:0]             i_ch_load,
-    output logic [ UW_SLOTS-1:0][2*UW_MAX-1:0]             o_uw,
-    output logic [         31:0]                           o_threshold,
-    output logic [         31:0]                           o_loop_gain,
-    output logic [     TB_W-1:0]                           o_time,
+    output logic [   CHANNELS-1:0]                           o_ch_enable,
+    output logic [   CHANNELS-1:0][     R_W-1:0]             o_ch_r,
+    output logic [   CHANNELS-1:0][  GAIN_W-1:0]             o_ch_gain,
+    output logic [   CHANNELS-1:0][   NCO_W-1:0]             o_ch_nco,
+    output logic [   CHANNELS-1:0][  CSET_W-1:0]             o_ch_cset,
+    output logic [  COEF_SETS-1:0][MF_COEFS-1:0][COEF_W-1:0] o_coef,
+    input  logic [   CHANNELS-1:0][  LOAD_W-1:0]             i_ch_load,
+    output logic [   UW_SLOTS-1:0][2*UW_MAX-1:0]             o_uw,
+    output logic [THRESHOLD_W-1:0]                           o_threshold,
+    output logic [           31:0]                           o_loop_gain,
+    output logic [       TB_W-1:0]                           o_time,
 
     // burst flow
     output logic            [CHANNELS-1:0]             o_arm,

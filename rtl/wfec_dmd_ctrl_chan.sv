@@ -190,6 +190,7 @@ module wfec_dmd_ctrl_chan
             stop_nxt = 1'b1;
           end else if (i_llr_take && i_llr_take_last) begin
             slot_nxt[s].state = SLOT_WRITE;
+            slot_nxt[s].rate  = i_trk_rate;
           end
         end
 
@@ -227,7 +228,7 @@ module wfec_dmd_ctrl_chan
           slot_nxt[s].outstanding == '0 && slot_nxt[s].settle == '0 &&
           !(i_llr_take && take_slot == 1'(s))) begin
         slot_nxt[s].state = SLOT_DONE;
-        if (!slot_nxt[s].failed) slot_nxt[s].rate = i_trk_rate;
+        if (slot_nxt[s].failed) slot_nxt[s].rate = '0;
       end
     end
 

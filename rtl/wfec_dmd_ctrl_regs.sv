@@ -50,17 +50,17 @@ module wfec_dmd_ctrl_regs
     output logic [  TB_W-1:0] o_time,
 
     // channels
-    output logic [ CHANNELS-1:0]                           o_ch_enable,
-    output logic [ CHANNELS-1:0][    TB_W-1:0]             o_ch_start,
-    output logic [ CHANNELS-1:0][     R_W-1:0]             o_ch_r,
-    output logic [ CHANNELS-1:0][  GAIN_W-1:0]             o_ch_gain,
-    output logic [ CHANNELS-1:0][  CSET_W-1:0]             o_ch_cset,
-    output logic [ CHANNELS-1:0][   NCO_W-1:0]             o_ch_nco,
-    output logic [COEF_SETS-1:0][MF_COEFS-1:0][COEF_W-1:0] o_coef,
-    output logic [ UW_SLOTS-1:0][2*UW_MAX-1:0]             o_uw,
-    output logic [ UW_SLOTS-1:0]                           o_uw_written,
-    output logic [         31:0]                           o_threshold,
-    output logic [         31:0]                           o_loop_gain,
+    output logic [   CHANNELS-1:0]                           o_ch_enable,
+    output logic [   CHANNELS-1:0][    TB_W-1:0]             o_ch_start,
+    output logic [   CHANNELS-1:0][     R_W-1:0]             o_ch_r,
+    output logic [   CHANNELS-1:0][  GAIN_W-1:0]             o_ch_gain,
+    output logic [   CHANNELS-1:0][  CSET_W-1:0]             o_ch_cset,
+    output logic [   CHANNELS-1:0][   NCO_W-1:0]             o_ch_nco,
+    output logic [  COEF_SETS-1:0][MF_COEFS-1:0][COEF_W-1:0] o_coef,
+    output logic [   UW_SLOTS-1:0][2*UW_MAX-1:0]             o_uw,
+    output logic [   UW_SLOTS-1:0]                           o_uw_written,
+    output logic [THRESHOLD_W-1:0]                           o_threshold,
+    output logic [           31:0]                           o_loop_gain,
 
     output logic o_irq
 );
@@ -76,7 +76,6 @@ module wfec_dmd_ctrl_regs
   localparam int unsigned COEF_SET_LSB = $clog2(MF_COEFS / 2);
   localparam int unsigned COUNTERS = 3;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
-  localparam logic [31:0] THRESHOLD_MASK = 32'h0000_FFFF;
   localparam logic [31:0] LOOP_GAIN_MASK = 32'h0000_3F3F;
 
   typedef enum logic [1:0] {
@@ -114,7 +113,7 @@ module wfec_dmd_ctrl_regs
   logic [COEF_WORDS-1:0][31:0] coef_r, coef_nxt;
   logic [UW_WORDS-1:0][31:0] uw_r, uw_nxt;
   logic [UW_WORDS-1:0] uw_seen_r, uw_seen_nxt;
-  logic [31:0] threshold_r, threshold_nxt;
+  logic [THRESHOLD_W-1:0] threshold_r, threshold_nxt;
   logic [31:0] loop_gain_r, loop_gain_nxt;
   logic [COUNTERS-1:0][31:0] count_r, count_nxt;
 
@@ -291,7 +290,7 @@ module wfec_dmd_ctrl_regs
           REG_WDOG_LIMIT: wdog_nxt = i_pwdata;
           REG_ABORT: o_abort_valid = 1'b1;
           REG_ERR_INJECT: inject_nxt = i_pwdata[3:0];
-          REG_THRESHOLD: threshold_nxt = i_pwdata & THRESHOLD_MASK;
+          REG_THRESHOLD: threshold_nxt = i_pwdata[THRESHOLD_W-1:0];
           REG_LOOP_GAIN: loop_gain_nxt = i_pwdata & LOOP_GAIN_MASK;
           REG_CH_ENABLE: begin
             ch_enable_nxt = i_pwdata[CHANNELS-1:0];
@@ -376,7 +375,7 @@ module wfec_dmd_ctrl_regs
         REG_TIME_LO: rdata = time_r[31:0];
         REG_TIME_HI: rdata = APB_DW'(time_shadow_r);
         REG_CH_ENABLE: rdata = APB_DW'(ch_enable_r);
-        REG_THRESHOLD: rdata = threshold_r;
+        REG_THRESHOLD: rdata = APB_DW'(threshold_r);
         REG_LOOP_GAIN: rdata = loop_gain_r;
         REG_LATE_COUNT: rdata = count_r[0];
         REG_MISSED_COUNT: rdata = count_r[1];

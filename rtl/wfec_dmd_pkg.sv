@@ -293,6 +293,7 @@ package wfec_dmd_pkg;
   parameter int unsigned CHECK_W = 4;
   parameter int unsigned WDOG_W = 32;
   parameter int unsigned LLR_OUT_W = 5;
+  parameter int unsigned THRESHOLD_W = 16;
 
   typedef enum logic [2:0] {
     SLOT_FREE    = 3'd0,

@@ -78,8 +78,8 @@ module wfec_dmd_top
   logic [COEF_SETS-1:0][MF_COEFS-1:0][COEF_W-1:0] coef;
   logic [CHANNELS-1:0][LOAD_W-1:0] ch_load;
   logic [UW_SLOTS-1:0][2*UW_MAX-1:0] uw;
-  logic [31:0] threshold;
-  logic [31:0] loop_gain;
+  logic [THRESHOLD_W-1:0] threshold;
+  logic [APB_DW-1:0] loop_gain;
   logic [TB_W-1:0] time_base;
   logic ddc_valid;
   dmd_smp_t ddc_smp;
@@ -294,7 +294,7 @@ module wfec_dmd_top
       .i_acq_rdata_valid(acq_rdata_valid),
       .i_acq_rdata      (acq_rdata),
       .i_uw_table       (uw),
-      .i_threshold      (threshold[THR_W-1:0])
+      .i_threshold      (threshold)
   );
 
   wfec_dmd_trk u_trk (
@@ -441,12 +441,10 @@ module wfec_dmd_top
   logic [2:0] unused_apb_prot;
   logic [TB_W-1:0] unused_time;
   logic [CHANNELS-1:0] unused_active_valid;
-  logic [31-THR_W:0] unused_threshold;
   logic [1:0] unused_inject_arm;
   assign unused_apb_prot = i_pprot;
   assign unused_time = time_base;
   assign unused_active_valid = active_valid;
-  assign unused_threshold = threshold[31:THR_W];
   assign unused_inject_arm = {inject_arm[GROUPS-1], inject_arm[0]};
 
 `ifndef SYNTHESIS
