@@ -545,10 +545,10 @@ Abort
 ~~~~~
 
 A write to ``ABORT`` names a ring index. If a fetched burst with that index
-has not finished, it ends with status 5. A burst has finished once its
-outcome is decided and nothing of it is outstanding: a report waiting for the
-report queue, or a descriptor whose failed check or late placement is
-decided, counts as finished. A burst waiting for
+has not finished, it ends with status 5. A burst that reached a channel has
+finished when its report is ready to be queued. A burst that never reached a
+channel has finished once its outcome is decided (a failed check, a late
+placement, a failed descriptor read or an earlier abort). A burst waiting for
 dispatch, or pending, is reported at once. A running burst is stopped and
 drained. A burst in write-out awaits its responses. Otherwise
 ``IRQ_STATUS[2]`` (abort miss) is set in the cycle after the access, so a
@@ -646,8 +646,9 @@ Accesses that meet
   and an error of the same burst in one cycle give the error.
 * Several causes of one burst in one cycle are ranked: bus error, parity
   error, overrun, watchdog, abort, no UW.
-* A ``CH_ENABLE`` write that disables a channel in the cycle in which its
-  oldest descriptor is checked makes that descriptor fail check 2.
+* A ``CH_ENABLE`` write is seen by the checks from the next cycle on. A
+  descriptor checked in the cycle of a write that disables its channel passes
+  check 2 and is then aborted (status 5, detail 0) before dispatch.
 * An ``IRQ_STATUS`` clear in the cycle of a hardware event on the same bit
   leaves the bit set.
 * A counter clear in the cycle of a count leaves the counter at 1.

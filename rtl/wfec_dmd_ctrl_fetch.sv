@@ -306,11 +306,11 @@ module wfec_dmd_ctrl_fetch
       for (int k = 0; k < PREFETCH; k++) begin
         if (32'(k) < 32'(count_r)) begin
           abort_slot = head_ptr_r + QW'(k);
-          if (entry_r[abort_slot].tag == i_abort_tag && !entry_r[abort_slot].reported) begin
+          if (entry_r[abort_slot].tag == i_abort_tag && !entry_r[abort_slot].reported &&
+              !entry_r[abort_slot].aborted && !entry_r[abort_slot].err &&
+              !entry_r[abort_slot].parity && !(k == 0 && head_state_r == HEAD_REPORT)) begin
             o_abort_hit = 1'b1;
-            if (!entry_r[abort_slot].err && !entry_r[abort_slot].parity) begin
-              entry_nxt[abort_slot].aborted = 1'b1;
-            end
+            entry_nxt[abort_slot].aborted = 1'b1;
           end
         end
       end
