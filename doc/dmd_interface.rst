@@ -528,8 +528,11 @@ status  cause            action                     detail
 
 A running burst is stopped by a pulse on ``stop[c]`` in the cycle after the
 cause. The acquisition, tracker, carrier and demapper end their work on the
-channel's running burst, and from the cycle after ``stop[c]`` the demapper
-makes no LLR write request for the channel until its next burst is armed. A
+channel's running burst, and the demapper offers no new LLR write request for
+it. A request that the demapper already offered is still accepted by the DMA
+and belongs to the stopped burst. The channel's next burst is armed only once
+two cycles have passed after ``stop[c]`` with no request of the channel
+offered. A
 stop is also sent when a running burst ends with status 6, so that every unit
 leaves the burst. The burst's requests already accepted by the DMA are
 written out and their responses awaited (the drain), then the report is

@@ -24,6 +24,7 @@ module wfec_dmd_ctrl_chan
     input  logic signed     [      15:0] i_trk_rate,
 
     // llr writes of the channel
+    input logic         i_llr_offer,
     input logic         i_llr_take,
     input logic         i_llr_take_last,
     input logic         i_wr_resp_valid,
@@ -86,6 +87,7 @@ module wfec_dmd_ctrl_chan
   logic rpt_slot;
   logic rpt_any;
   logic [LLR_BYTES_W-1:0] resp_bytes;
+  logic settling;
 
   function automatic slot_t fail(input slot_t s, input dmd_status_e status,
                                  input logic [7:0] detail);
@@ -109,6 +111,7 @@ module wfec_dmd_ctrl_chan
   assign run_slot = is_run[1];
   assign free_slot = !is_free[0];
   assign have_run = is_run != '0;
+  assign settling = slot_r[0].settle != '0 || slot_r[1].settle != '0;
 
   // requests go to the running burst, or to the one stopped just before
   assign take_slot = have_run ? run_slot : (slot_r[1].settle != '0);
@@ -196,7 +199,10 @@ module wfec_dmd_ctrl_chan
 
         SLOT_WRITE: begin
           slot_nxt[s].wdog = slot_r[s].wdog + WDOG_W'(1);
-          if (slot_r[s].settle != '0) slot_nxt[s].settle = slot_r[s].settle - SETTLE_W'(1);
+          // a request offered before the stop is still taken and belongs to this burst
+          if (slot_r[s].settle != '0 && !i_llr_offer) begin
+            slot_nxt[s].settle = slot_r[s].settle - SETTLE_W'(1);
+          end
           if (i_wr_resp_valid && resp_slot == 1'(s) && i_wr_resp.err) begin
             slot_nxt[s] = fail(slot_nxt[s], ST_BUS, 8'h01);
           end
@@ -297,7 +303,7 @@ module wfec_dmd_ctrl_chan
   end
 
   assign o_slot_free = is_pending == '0 && is_free != '0;
-  assign o_arm = is_pending != '0 && !have_run && i_ch_enable;
+  assign o_arm = is_pending != '0 && !have_run && !settling && i_ch_enable;
   assign o_pending = burst_r[pending_slot];
   assign o_active_valid = have_run;
   assign o_active = burst_r[run_slot];

@@ -67,6 +67,8 @@ module wfec_dmd_dma
     input  logic                    i_dmap_beat_valid,
     input  dmd_wr_beat_t            i_dmap_beat,
     output logic                    o_dmap_beat_ready,
+    output logic                    o_llr_offer,
+    output logic         [CH_W-1:0] o_llr_offer_ch,
     output logic                    o_llr_take,
     output logic         [CH_W-1:0] o_llr_take_ch,
     output logic                    o_llr_take_last,
@@ -159,6 +161,8 @@ module wfec_dmd_dma
   );
 
   assign o_idle = rd_idle && wr_idle;
+  assign o_llr_offer = i_dmap_req_valid;
+  assign o_llr_offer_ch = i_dmap_req.ch;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_llr_take |-> o_dmap_req_ready);

@@ -132,6 +132,8 @@ module wfec_dmd_top
   logic dmap_beat_valid;
   dmd_wr_beat_t dmap_beat;
   logic dmap_beat_ready;
+  logic llr_offer;
+  logic [CH_W-1:0] llr_offer_ch;
   logic llr_take;
   logic [CH_W-1:0] llr_take_ch;
   logic llr_take_last;
@@ -216,6 +218,8 @@ module wfec_dmd_top
       .i_rpt_wr_ready    (rpt_wr_ready),
       .i_rpt_resp_valid  (rpt_resp_valid),
       .i_rpt_resp_err    (rpt_resp_err),
+      .i_llr_offer       (llr_offer),
+      .i_llr_offer_ch    (llr_offer_ch),
       .i_llr_take        (llr_take),
       .i_llr_take_ch     (llr_take_ch),
       .i_llr_take_last   (llr_take_last),
@@ -422,6 +426,8 @@ module wfec_dmd_top
       .i_dmap_beat_valid (dmap_beat_valid),
       .i_dmap_beat       (dmap_beat),
       .o_dmap_beat_ready (dmap_beat_ready),
+      .o_llr_offer       (llr_offer),
+      .o_llr_offer_ch    (llr_offer_ch),
       .o_llr_take        (llr_take),
       .o_llr_take_ch     (llr_take_ch),
       .o_llr_take_last   (llr_take_last),
