@@ -200,7 +200,7 @@ package wfec_dmd_pkg;
   } dmd_sbuf_word_t;
 
   typedef struct packed {
-    logic [CH_W-1:0] ch;
+    logic [CH_W-1:0]   ch;
     logic [SIDX_W-1:0] idx;
   } dmd_sbuf_rd_t;
 
@@ -282,5 +282,38 @@ package wfec_dmd_pkg;
     logic last;
     logic err;
   } dmd_wr_resp_t;
+
+  // wfec_dmd_acq
+  parameter int unsigned THR_W = 16;
+  parameter int unsigned ACQ_SEG = 16;
+  parameter int unsigned ACQ_SEGS = UW_MAX / ACQ_SEG;
+  parameter int unsigned ACQ_SEG_W = $clog2(ACQ_SEGS);
+  parameter int unsigned ACQ_K_W = $clog2(CAND_MAX + 2);
+  parameter int unsigned ACQ_PAIRS_W = $clog2(2 * W_MAX + UW_MAX + 2);
+  parameter int unsigned ACQ_TERM_W = IQ_W + 2;
+  parameter int unsigned ACQ_PART_W = ACQ_TERM_W + 2;
+  parameter int unsigned ACQ_SUM_W = ACQ_TERM_W + 4;
+  parameter int unsigned ACQ_ROUND = 6;
+  parameter int unsigned ACQ_T_W = 16;
+  parameter int unsigned ACQ_SQ_W = 2 * ACQ_T_W - 2;
+  parameter int unsigned ACQ_METRIC_W = 32;
+  parameter int unsigned ACQ_SPOW_SHIFT = 8;
+  parameter int unsigned ACQ_SPOW_W = 2 * IQ_W - ACQ_SPOW_SHIFT;
+  parameter int unsigned ACQ_POW_W = ACQ_SPOW_W + $clog2(UW_MAX);
+  parameter int unsigned ACQ_THR_SHIFT = 12;
+  parameter int unsigned ACQ_FIFO_DEPTH = 8;
+  parameter int unsigned ACQ_CYCLES_MAX = 384;
+  parameter int unsigned FRAC_MAX = 16;
+  parameter int unsigned CORDIC_STEPS = 16;
+  parameter int unsigned CORDIC_STEP_W = $clog2(CORDIC_STEPS);
+  parameter int unsigned CORDIC_W = 20;
+  parameter int unsigned CORDIC_IN_W = 16;
+  parameter int unsigned ANGLE_W = 20;
+  parameter int unsigned ANGLE_OUT_W = 16;
+
+  typedef struct packed {
+    logic signed [ACQ_T_W-1:0] re;
+    logic signed [ACQ_T_W-1:0] im;
+  } dmd_acq_seg_t;
 
 endpackage
