@@ -200,7 +200,7 @@ package wfec_dmd_pkg;
   } dmd_sbuf_word_t;
 
   typedef struct packed {
-    logic [CH_W-1:0]   ch;
+    logic [CH_W-1:0] ch;
     logic [SIDX_W-1:0] idx;
   } dmd_sbuf_rd_t;
 
