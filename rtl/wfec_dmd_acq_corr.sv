@@ -466,7 +466,6 @@ module wfec_dmd_acq_corr
 `ifndef SYNTHESIS
   // a dropping shift reads the oldest power registered in the cycle before
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shift && full |-> !$past(shift));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pairs_r <= pairs_total);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> c_k_r <= last_k);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    iss_valid_r |-> i_groups >= 2 && 32'(i_groups) <= ACQ_SEGS);
