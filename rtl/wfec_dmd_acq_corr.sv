@@ -47,15 +47,21 @@ module wfec_dmd_acq_corr
     return ACQ_SPOW_W'(energy >> ACQ_SPOW_SHIFT);
   endfunction
 
+  // burst sizes, copied at the start
   logic [ACQ_PAIRS_W-1:0] length;
   logic [ACQ_PAIRS_W-1:0] pairs_total;
   logic [ACQ_K_W-1:0] last_k;
   logic [ACQ_K_W-1:0] last_pair;
 
-  assign length = ACQ_PAIRS_W'(i_groups) * ACQ_PAIRS_W'(ACQ_SEG);
-  assign pairs_total = ACQ_PAIRS_W'(2 * i_w) + length + ACQ_PAIRS_W'(1);
-  assign last_k = ACQ_K_W'(4 * i_w + 2);
-  assign last_pair = ACQ_K_W'(2 * i_w + 1);
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      length <= ACQ_PAIRS_W'(i_groups) * ACQ_PAIRS_W'(ACQ_SEG);
+      pairs_total <= ACQ_PAIRS_W'(2 * i_w) + ACQ_PAIRS_W'(i_groups) * ACQ_PAIRS_W'(ACQ_SEG) +
+          ACQ_PAIRS_W'(1);
+      last_k <= ACQ_K_W'(4 * i_w + 2);
+      last_pair <= ACQ_K_W'(2 * i_w + 1);
+    end
+  end
 
   // input stages, the second one carries the sample powers
   logic s1_valid_r, s1_valid_nxt;

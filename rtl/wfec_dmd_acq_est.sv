@@ -68,16 +68,9 @@ module wfec_dmd_acq_est
     EST_DONE
   } est_state_e;
 
-  // magnitude bits of a vector, nbits(|x| | |y|)
-  function automatic logic [SHIFT_W:0] vector_bits(input freq_t x, input freq_t y);
-    logic [FREQ_W-1:0] mag;
-    logic [ SHIFT_W:0] bits;
-    mag  = (x < 0 ? FREQ_W'(-x) : FREQ_W'(x)) | (y < 0 ? FREQ_W'(-y) : FREQ_W'(y));
-    bits = '0;
-    for (int b = 0; b < FREQ_W; b++) begin
-      if (mag[b]) bits = (SHIFT_W + 1)'(b + 1);
-    end
-    return bits;
+  // nbits(max(|x|, |y|)) is nbits(|x| | |y|)
+  function automatic logic [FREQ_W-1:0] vector_span(input freq_t x, input freq_t y);
+    return (x < 0 ? FREQ_W'(-x) : FREQ_W'(x)) | (y < 0 ? FREQ_W'(-y) : FREQ_W'(y));
   endfunction
 
   // reciprocal table, round(2^24 / (2i + 513))
@@ -90,12 +83,16 @@ module wfec_dmd_acq_est
   est_state_e state_r, state_nxt;
   logic [ACQ_SEG_W:0] step_r, step_nxt;
   logic busy_wait_r, busy_wait_nxt;
+  logic primed_r, primed_nxt;
 
   // complex multiplier, products one cycle after the operands
   cval_t cm_a_re_r, cm_a_im_r, cm_b_re_r, cm_b_im_r;
   logic cm_go_r, cm_go_nxt;
   logic cm_valid_r;
+  logic cm_mixed_r;
+  logic cm_conj_r, cm_conj_nxt;
   prod_t cm_rr_r, cm_ii_r, cm_ri_r, cm_ir_r;
+  prod_t cm_re_r, cm_im_r;
   cval_t cm_a_re_nxt, cm_a_im_nxt, cm_b_re_nxt, cm_b_im_nxt;
 
   always_ff @(posedge i_clk) begin
@@ -107,6 +104,9 @@ module wfec_dmd_acq_est
     cm_ii_r   <= PROD_W'(cm_a_im_r) * PROD_W'(cm_b_im_r);
     cm_ri_r   <= PROD_W'(cm_a_re_r) * PROD_W'(cm_b_im_r);
     cm_ir_r   <= PROD_W'(cm_a_im_r) * PROD_W'(cm_b_re_r);
+    cm_conj_r <= cm_conj_nxt;
+    cm_re_r   <= cm_conj_r ? cm_rr_r + cm_ii_r : cm_rr_r - cm_ii_r;
+    cm_im_r   <= cm_conj_r ? cm_ir_r - cm_ri_r : cm_ri_r + cm_ir_r;
   end
 
   // scalar multiplier in two stages
@@ -161,6 +161,7 @@ module wfec_dmd_acq_est
   freq_t vec_re_r, vec_re_nxt;
   freq_t vec_im_r, vec_im_nxt;
   logic [SHIFT_W:0] vec_shift_r, vec_shift_nxt;
+  logic [FREQ_W-1:0] vec_span_r, vec_span_nxt;
   logic signed [ANGLE_OUT_W-1:0] theta_r, theta_nxt;
   logic signed [ANGLE_OUT_W-1:0] psi_r, psi_nxt;
   cval_t cos_r, cos_nxt;
@@ -178,10 +179,11 @@ module wfec_dmd_acq_est
   logic done_r, done_nxt;
 
   // per-state arithmetic
-  cval_t norm_re;
-  cval_t norm_im;
   logic [SHIFT_W:0] norm_bits;
   logic [SHIFT_W:0] norm_shift;
+  cval_t norm_re_r;
+  cval_t norm_im_r;
+  logic [SHIFT_W:0] norm_shift_r;
   cval_t horner_re;
   cval_t horner_im;
   logic [MUL_W+4-AMP_SHIFT:0] amp_round;
@@ -194,16 +196,24 @@ module wfec_dmd_acq_est
   logic [MUL_B_W-1:0] amp_scale;
   logic [MUL_B_W-1:0] length_scale;
 
-  assign norm_bits = vector_bits(vec_re_r, vec_im_r);
+  // block shift into the cordic range, registered
+  always_comb begin
+    norm_bits = '0;
+    for (int b = 0; b < FREQ_W; b++) begin
+      if (vec_span_r[b]) norm_bits = (SHIFT_W + 1)'(b + 1);
+    end
+  end
   assign norm_shift = norm_bits > (SHIFT_W + 1)'(CORDIC_IN_W) ?
       norm_bits - (SHIFT_W + 1)'(CORDIC_IN_W) : '0;
-  assign norm_re = CORDIC_W'(vec_re_r >>> norm_shift);
-  assign norm_im = CORDIC_W'(vec_im_r >>> norm_shift);
 
-  assign horner_re = CORDIC_W'((cm_rr_r - cm_ii_r + prod_t'(1 << (HORNER_SHIFT - 1))) >>>
-                               HORNER_SHIFT);
-  assign horner_im = CORDIC_W'((cm_ri_r + cm_ir_r + prod_t'(1 << (HORNER_SHIFT - 1))) >>>
-                               HORNER_SHIFT);
+  always_ff @(posedge i_clk) begin
+    norm_re_r <= CORDIC_W'(vec_re_r >>> norm_shift);
+    norm_im_r <= CORDIC_W'(vec_im_r >>> norm_shift);
+    norm_shift_r <= norm_shift;
+  end
+
+  assign horner_re = CORDIC_W'((cm_re_r + prod_t'(1 << (HORNER_SHIFT - 1))) >>> HORNER_SHIFT);
+  assign horner_im = CORDIC_W'((cm_im_r + prod_t'(1 << (HORNER_SHIFT - 1))) >>> HORNER_SHIFT);
 
   assign amp_round = (MUL_W + 5 - AMP_SHIFT)'((((MUL_W + 5)'(sm_prod_r) << vec_shift_r) +
                                               (MUL_W + 5)'(1 << (AMP_SHIFT - 1))) >> AMP_SHIFT);
@@ -257,18 +267,21 @@ module wfec_dmd_acq_est
     cm_a_im_nxt = cm_a_im_r;
     cm_b_re_nxt = cm_b_re_r;
     cm_b_im_nxt = cm_b_im_r;
+    cm_conj_nxt = cm_conj_r;
     sm_a_nxt = sm_a_r;
     sm_b_nxt = sm_b_r;
     cordic_start = 1'b0;
     cordic_rotate = 1'b0;
-    cordic_x_in = CORDIC_W'(norm_re);
-    cordic_y_in = CORDIC_W'(norm_im);
+    cordic_x_in = norm_re_r;
+    cordic_y_in = norm_im_r;
     cordic_z_in = '0;
     freq_re_nxt = freq_re_r;
     freq_im_nxt = freq_im_r;
     vec_re_nxt = vec_re_r;
     vec_im_nxt = vec_im_r;
     vec_shift_nxt = vec_shift_r;
+    vec_span_nxt = vec_span_r;
+    primed_nxt = 1'b0;
     theta_nxt = theta_r;
     psi_nxt = psi_r;
     cos_nxt = cos_r;
@@ -300,14 +313,15 @@ module wfec_dmd_acq_est
         cm_a_im_nxt = CORDIC_W'(i_segs[step_r].im);
         cm_b_re_nxt = CORDIC_W'(i_segs[step_r-1].re);
         cm_b_im_nxt = CORDIC_W'(i_segs[step_r-1].im);
+        cm_conj_nxt = 1'b1;
         cm_go_nxt   = 1'b1;
         state_nxt   = EST_FREQ_WAIT;
       end
 
       EST_FREQ_WAIT: begin
-        if (cm_valid_r) begin
-          freq_re_nxt = freq_re_r + FREQ_W'(cm_rr_r + cm_ii_r);
-          freq_im_nxt = freq_im_r + FREQ_W'(cm_ir_r - cm_ri_r);
+        if (cm_mixed_r) begin
+          freq_re_nxt = freq_re_r + FREQ_W'(cm_re_r);
+          freq_im_nxt = freq_im_r + FREQ_W'(cm_im_r);
           if (step_r == i_groups - 1'b1) begin
             state_nxt = EST_FREQ_NORM;
           end else begin
@@ -320,12 +334,15 @@ module wfec_dmd_acq_est
       EST_FREQ_NORM: begin
         vec_re_nxt = freq_re_r;
         vec_im_nxt = freq_im_r;
+        vec_span_nxt = vector_span(freq_re_r, freq_im_r);
         state_nxt = EST_FREQ_VEC;
         busy_wait_nxt = 1'b0;
       end
 
       EST_FREQ_VEC: begin
-        if (!busy_wait_r) begin
+        if (!busy_wait_r && !primed_r) begin
+          primed_nxt = 1'b1;
+        end else if (!busy_wait_r) begin
           cordic_start  = 1'b1;
           busy_wait_nxt = 1'b1;
         end else if (cordic_done) begin
@@ -361,13 +378,14 @@ module wfec_dmd_acq_est
         cm_a_im_nxt = x_im_r;
         cm_b_re_nxt = cos_r;
         cm_b_im_nxt = sin_r;
+        cm_conj_nxt = 1'b0;
         cm_go_nxt = 1'b1;
         step_nxt = step_r - 1'b1;
         state_nxt = EST_HORNER_WAIT;
       end
 
       EST_HORNER_WAIT: begin
-        if (cm_valid_r) begin
+        if (cm_mixed_r) begin
           x_re_nxt  = CORDIC_W'(i_segs[step_r].re) + CORDIC_W'(horner_re);
           x_im_nxt  = CORDIC_W'(i_segs[step_r].im) + CORDIC_W'(horner_im);
           state_nxt = (step_r == '0) ? EST_X_NORM : EST_HORNER;
@@ -377,15 +395,18 @@ module wfec_dmd_acq_est
       EST_X_NORM: begin
         vec_re_nxt = FREQ_W'(x_re_r);
         vec_im_nxt = FREQ_W'(x_im_r);
+        vec_span_nxt = vector_span(FREQ_W'(x_re_r), FREQ_W'(x_im_r));
         state_nxt = EST_X_VEC;
         busy_wait_nxt = 1'b0;
       end
 
       EST_X_VEC: begin
-        if (!busy_wait_r) begin
+        if (!busy_wait_r && !primed_r) begin
+          primed_nxt = 1'b1;
+        end else if (!busy_wait_r) begin
           cordic_start  = 1'b1;
           busy_wait_nxt = 1'b1;
-          vec_shift_nxt = norm_shift;
+          vec_shift_nxt = norm_shift_r;
         end else if (cordic_done) begin
           psi_nxt = cordic_angle;
           sm_a_nxt = MUL_A_W'(cordic_x);
@@ -484,8 +505,10 @@ module wfec_dmd_acq_est
       state_r <= EST_IDLE;
       step_r <= '0;
       busy_wait_r <= 1'b0;
+      primed_r <= 1'b0;
       cm_go_r <= 1'b0;
       cm_valid_r <= 1'b0;
+      cm_mixed_r <= 1'b0;
       sm_go_r <= 1'b0;
       sm_half_r <= 1'b0;
       sm_valid_r <= 1'b0;
@@ -494,8 +517,10 @@ module wfec_dmd_acq_est
       state_r <= state_nxt;
       step_r <= step_nxt;
       busy_wait_r <= busy_wait_nxt;
+      primed_r <= primed_nxt;
       cm_go_r <= cm_go_nxt;
       cm_valid_r <= cm_go_r;
+      cm_mixed_r <= cm_valid_r;
       sm_go_r <= sm_go_nxt;
       sm_half_r <= sm_go_r;
       sm_valid_r <= sm_half_r;
@@ -509,6 +534,7 @@ module wfec_dmd_acq_est
     vec_re_r <= vec_re_nxt;
     vec_im_r <= vec_im_nxt;
     vec_shift_r <= vec_shift_nxt;
+    vec_span_r <= vec_span_nxt;
     theta_r <= theta_nxt;
     psi_r <= psi_nxt;
     cos_r <= cos_nxt;
