@@ -68,7 +68,8 @@ same cycle. A burst takes part in the choice from the second cycle in which its
 ``acq_req`` is high. Among those, the unit takes the one with the earliest
 ``deadline``. Burst ``a`` is earlier than burst ``b`` when the 32-bit
 difference ``a.deadline - b.deadline``, read as a signed number, is negative.
-Equal deadlines go to the lower channel number. A channel whose ``stop`` is
+Equal deadlines go to the lower channel number. The order is defined for
+deadlines within 2^31 cycles of one another. A channel whose ``stop`` is
 asserted is not taken in that cycle. The tracker must lower ``acq_req`` in the
 cycle after ``acq_taken`` and after ``stop``.
 
@@ -141,12 +142,15 @@ Metric, power and detection
    thr(k)    = min((THRESHOLD * power(k)) >> 12, 2^32 - 1)       (32 bits)
 
 Candidate ``k`` of the window is detected when ``metric(k) >= thr(k)``.
-``THRESHOLD`` is the 16-bit value of the threshold register (``i_threshold``),
-an unsigned number with 8 fraction bits that stands for ``32 * rho``. Here
+``THRESHOLD`` is bits [15:0] of the threshold register (``i_threshold``),
+an unsigned number with 8 fraction bits that stands for ``32 * rho``. Bits
+[31:16] of the register are not used. Here
 ``rho = metric / (32 * power)`` is the normalized correlation, between 0 and
 1, which in white noise follows a Beta(G, L - G) distribution. A false
 detection rate of 1e-3 per 33-candidate window needs ``rho`` near 0.25 for a
-64-symbol UW (``THRESHOLD`` = 2048, 0x0800).
+64-symbol UW (``THRESHOLD`` = 0x0800), 0.28 for 48 symbols (0x0910) and 0.35
+for 32 symbols (0x0B20). One register serves every burst, so it is set for the
+shortest UW in use.
 
 The winner ``kw`` is the detected candidate with the largest metric, the
 lowest ``k`` on a tie. Without a detected candidate the burst has no UW, and
@@ -308,8 +312,9 @@ the window candidate with the largest metric (the lowest ``k`` on a tie), and
 every other field except ``err`` is zero.
 
 An acquisition with ``L = 64`` and ``W = 8`` ends within 384 cycles of its
-``acq_taken`` when the buffer answers each read within 4 cycles and accepts one
-read request every cycle.
+``acq_taken`` when the buffer accepts every read request at once and answers
+it 3 cycles later, as in Sample buffer. The unit keeps at most 8 words
+requested and not yet used.
 
 Timing recovery
 ---------------
