@@ -365,9 +365,7 @@ module wfec_dmd_acq
                    take |-> 32'(i_acq_burst[take_ch].w) <= W_MAX);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == ACQ_DONE |-> inflight_r == '0 && fifo_empty);
-`endif
 
-`ifndef SYNTHESIS
   for (genvar c = 0; c < CHANNELS; c++) begin : g_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acq_taken[c] |=> !i_acq_req[c]);
   end

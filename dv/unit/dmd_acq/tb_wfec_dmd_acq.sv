@@ -109,7 +109,7 @@ module tb_wfec_dmd_acq;
         if (rel < 32'(bursts[b].count)) begin
           word.smp[lane].i = bursts[b].smp[rel][31:16];
           word.smp[lane].q = bursts[b].smp[rel][15:0];
-          word.err[lane] = (int'(rel) == bursts[b].err_pos);
+          word.err[lane]   = (int'(rel) == bursts[b].err_pos);
         end
       end
     end
@@ -143,11 +143,48 @@ module tb_wfec_dmd_acq;
     if (got !== want) begin
       fail($sformatf(
            "channel %0d result: found %0d/%0d err %0d/%0d start %h/%h frac %0d/%0d offset %0d/%0d freq %0d/%0d phase %0d/%0d amp %0d/%0d esn0 %0d/%0d gain %0d/%0d metric %0d/%0d thr %0d/%0d (got/expected)",
-           bursts[b].ch, got.found, want.found, got.err, want.err, got.start, want.start,
-           $signed(got.frac), $signed(want.frac), $signed(got.offset), $signed(want.offset),
-           $signed(got.freq), $signed(want.freq), $signed(got.phase), $signed(want.phase),
-           got.amp, want.amp, got.esn0, want.esn0, got.gain, want.gain, got.metric,
-           want.metric, got.thr_prod, want.thr_prod));
+           bursts[b].ch,
+           got.found,
+           want.found,
+           got.err,
+           want.err,
+           got.start,
+           want.start,
+           $signed(
+               got.frac
+           ),
+           $signed(
+               want.frac
+           ),
+           $signed(
+               got.offset
+           ),
+           $signed(
+               want.offset
+           ),
+           $signed(
+               got.freq
+           ),
+           $signed(
+               want.freq
+           ),
+           $signed(
+               got.phase
+           ),
+           $signed(
+               want.phase
+           ),
+           got.amp,
+           want.amp,
+           got.esn0,
+           want.esn0,
+           got.gain,
+           want.gain,
+           got.metric,
+           want.metric,
+           got.thr_prod,
+           want.thr_prod
+           ));
     end
   endtask
 
@@ -169,9 +206,22 @@ module tb_wfec_dmd_acq;
     for (int n = 0; n < count; n++) begin
       burst_t b;
       logic [31:0] field[12];
-      code = $fscanf(fd, "%s %d %d %d %d %h %h %d %d %d %d %d", tag, b.ch, b.w, b.uw_idx,
-                     b.uw_len, b.nominal, b.deadline, b.req_cycle, b.stop_mode, b.stop_delay,
-                     b.count, b.err_pos);
+      code = $fscanf(
+          fd,
+          "%s %d %d %d %d %h %h %d %d %d %d %d",
+          tag,
+          b.ch,
+          b.w,
+          b.uw_idx,
+          b.uw_len,
+          b.nominal,
+          b.deadline,
+          b.req_cycle,
+          b.stop_mode,
+          b.stop_delay,
+          b.count,
+          b.err_pos
+      );
       if (code != 12 || tag != "B") $fatal(1, "vector file: burst header");
       b.smp = new[b.count];
       code  = $fscanf(fd, "%s", tag);
@@ -224,7 +274,7 @@ module tb_wfec_dmd_acq;
         if (!bursts[b].stopped && !bursts[b].done && bursts[b].stop_cycle >= 0 &&
             rel >= bursts[b].stop_cycle) begin
           stop[bursts[b].ch] = 1'b1;
-          bursts[b].stopped = 1'b1;
+          bursts[b].stopped  = 1'b1;
           stops++;
           open--;
           if (busy && busy_ch == bursts[b].ch) begin
@@ -278,7 +328,8 @@ module tb_wfec_dmd_acq;
           b = by_channel[got];
           bursts[b].taken = 1'b1;
           bursts[b].taken_cycle = cycle;
-          if (bursts[b].stop_mode == STOP_RUNNING) bursts[b].stop_cycle = rel + bursts[b].stop_delay;
+          if (bursts[b].stop_mode == STOP_RUNNING)
+            bursts[b].stop_cycle = rel + bursts[b].stop_delay;
         end
         busy = 1'b1;
         busy_ch = got;
@@ -350,13 +401,19 @@ module tb_wfec_dmd_acq;
       busy_ch = -1;
     end
     $fclose(fd);
-    $display("acquisition cycles: %0d at most for a 64-symbol UW and W = 8 (%0d bursts, limit %0d), %0d over all bursts",
-             max_cycles_64, timed_64, ACQ_CYCLES_MAX, max_cycles_all);
+    $display(
+        "acquisition cycles: %0d at most for a 64-symbol UW and W = 8 (%0d bursts, limit %0d), %0d over all bursts",
+        max_cycles_64, timed_64, ACQ_CYCLES_MAX, max_cycles_all);
     if (timed_64 == 0) fail("no burst measured for the cycle limit");
     if (results == 0) fail("no result compared");
     if (errors == 0)
-      $display("dmd_acq unit test PASSED: %0d rounds, %0d results, %0d stops, %0d checks",
-               rounds, results, stops, checks);
+      $display(
+          "dmd_acq unit test PASSED: %0d rounds, %0d results, %0d stops, %0d checks",
+          rounds,
+          results,
+          stops,
+          checks
+      );
     else $display("dmd_acq unit test FAILED: %0d errors in %0d checks", errors, checks);
     $finish;
   end
