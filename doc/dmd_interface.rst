@@ -55,8 +55,7 @@ Notation
 ``x >> k`` is an arithmetic shift right (floor of ``x / 2^k``) and ``x << k``
 a shift left, both on unbounded integers. ``rnd(x, k) = (x + 2^(k-1)) >> k``
 rounds half up. ``nbits(v)`` of an integer ``v >= 0`` is the number of bits
-of its binary form (zero for zero). ``sat(x, lo, hi)`` clips ``x`` to the
-range. Sample indices are taken modulo 2^32.
+of its binary form (zero for zero). Sample indices are taken modulo 2^32.
 
 Service order
 ~~~~~~~~~~~~~
