@@ -5,6 +5,11 @@ rtl/wfec_ram_sp.sv
 rtl/wfec_ram_2p.sv
 rtl/wfec_fifo.sv
 rtl/wfec_fifo_ram.sv
+rtl/wfec_dmd_acq_cordic.sv
+rtl/wfec_dmd_acq_sched.sv
+rtl/wfec_dmd_acq_corr.sv
+rtl/wfec_dmd_acq_est.sv
+rtl/wfec_dmd_acq.sv
 rtl/wfec_dmd_trk_interp.sv
 rtl/wfec_dmd_trk_loop.sv
 rtl/wfec_dmd_trk.sv
