@@ -3,6 +3,15 @@ set -e
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 out=$root/build/dmd_acq_unit
 seed=${1:-1}
+flags=""
+plusargs=""
+
+# WFEC_COVERAGE names a data file, and the build is instrumented in its own folder
+if [ -n "${WFEC_COVERAGE:-}" ]; then
+  out=$root/build/dmd_acq_unit_cov
+  flags="--coverage-line --coverage-user"
+  plusargs="+verilator+coverage+file+$WFEC_COVERAGE"
+fi
 mkdir -p "$out"
 
 # expected results come from the bit-exact model
@@ -11,8 +20,8 @@ PYTHONPATH="$root/dv/model${PYTHONPATH:+:$PYTHONPATH}" \
   { echo "dmd_acq unit test FAILED: no vectors from the model"; exit 1; }
 
 cd "$root"
-verilator --binary --timing --assert -j 2 -Wno-fatal --top-module tb_wfec_dmd_acq -Mdir "$out/obj" \
+verilator --binary --timing --assert -j 2 -Wno-fatal $flags --top-module tb_wfec_dmd_acq -Mdir "$out/obj" \
   -f "$root/rtl/wfec_dmd.f" "$root/dv/unit/dmd_acq/tb_wfec_dmd_acq.sv" >"$out/build.log" 2>&1 ||
   { cat "$out/build.log"; exit 1; }
-"$out/obj/Vtb_wfec_dmd_acq" +vectors="$out/vectors.txt" | tee "$out/run.log"
+"$out/obj/Vtb_wfec_dmd_acq" +vectors="$out/vectors.txt" $plusargs | tee "$out/run.log"
 grep -q "dmd_acq unit test PASSED" "$out/run.log"
