@@ -175,11 +175,60 @@ module wfec_dmd_tb_top;
     if (!rst_n) aw_queue.delete();
   end
 
-  // reset with the first-cycle access
+  task automatic stop_player();
+    if (player_busy) begin
+      player_busy = 1'b0;
+      $fclose(player_file);
+      note($sformatf("samples: stopped after %0d lines", player_lines));
+    end
+  endtask
+
+  // The player stops two cycles before the release, so samples run into the reset and no
+  // sample of the old file is counted after it.
   task automatic reset_block(int unsigned cycles);
     rst_n <= 1'b0;
-    repeat (cycles) @(posedge clk);
+    repeat (cycles > 2 ? cycles - 2 : 0) @(posedge clk);
+    stop_player();
+    repeat (cycles > 2 ? 2 : cycles) @(posedge clk);
     rst_n <= 1'b1;
+  endtask
+
+  // reset ending in a read whose setup phase is the first cycle with i_rst_n high
+  task automatic reset_read(int unsigned cycles, logic [11:0] addr, logic [31:0] expected,
+                            logic [31:0] mask);
+    logic [31:0] data;
+    bit err;
+    @(posedge clk);
+    reset_block(cycles);
+    apb.access(1'b0, addr, '0, 4'b0000, data, err, 1'b0);
+    check(!u_apb.last_reset, "first access after reset was cut by a reset");
+    check(!err, $sformatf("first access after reset, apb %h: unexpected o_pslverr", addr));
+    check_eq(data & mask, expected & mask, $sformatf("apb %h read in the first cycle after reset",
+                                                     addr));
+    check_eq(u_apb.last_waits, 1, "wait states of the first access after reset");
+  endtask
+
+  task automatic wait_line(longint unsigned line);
+    while (player_busy && player_lines < line) @(posedge clk);
+    check(player_lines >= line, $sformatf("samples: line %0d never played (%0d lines)", line,
+                                          player_lines));
+  endtask
+
+  task automatic wait_reg(logic [11:0] addr, logic [31:0] value, logic [31:0] mask,
+                          longint unsigned limit);
+    logic [31:0] data;
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      apb.read_ok(addr, data);
+      if ((data & mask) == (value & mask)) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("apb %h = %h after %0d cycles, expected %h under mask %h", addr, data,
+                       limit, value, mask));
+        break;
+      end
+      repeat (16) @(posedge clk);
+    end
   endtask
 
   task automatic wait_reports(int unsigned count, longint unsigned limit);
@@ -249,7 +298,12 @@ module wfec_dmd_tb_top;
         "wait": repeat (values[0]) @(posedge clk);
         "wait_reports": wait_reports(int'(values[0]), values[1]);
         "wait_samples": while (player_busy) @(posedge clk);
+        "at_line": wait_line(values[0]);
+        "wait_reg": wait_reg(12'(values[0]), 32'(values[1]), 32'(values[2]), values[3]);
+        "reset_read": reset_read(int'(values[0]), 12'(values[1]), 32'(values[2]), 32'(values[3]));
+        "hold_b": u_mem.set_hold_b(values[0][0]);
         "samples": begin
+          stop_player();
           player_file = $fopen(words[1], "r");
           if (player_file == 0) fail($sformatf("cannot open %s", words[1]));
           else begin

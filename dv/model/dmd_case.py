@@ -1,0 +1,890 @@
+import json
+import math
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+
+import wfec_dmd_model
+
+# The generator and the fixed-point units sit in two folders of one package until
+# they are merged, so every folder of that name on the path joins the package.
+for _entry in sys.path:
+    _folder = os.path.join(_entry or '.', 'wfec_dmd_model')
+    if os.path.isdir(_folder) and _folder not in list(wfec_dmd_model.__path__):
+        wfec_dmd_model.__path__.append(_folder)
+
+from wfec_dmd_model import acq, car, channel, demap, descriptor, float_rx, frontend  # noqa: E402
+from wfec_dmd_model import mfilter, regs, report, trk  # noqa: E402
+
+MASK32 = 0xFFFF_FFFF
+FILL = 0xA5
+GUARD = 16
+GAP = 32
+LONG_GAP = 4000
+SETTLE = 64
+
+# report status
+OK, BUS, PARITY, ILLEGAL, WATCHDOG, ABORT, NO_UW, LATE, OVERRUN = range(9)
+
+# statuses of bursts that became running, which keep ring order on their channel
+RAN = {'ok', 'llr_bus', 'llr_parity', 'watchdog', 'abort_running', 'no_uw', 'overrun'}
+
+# a burst that never ran reports before an older running burst of its channel when the
+# older one still needs this many input samples after the younger one's doorbell
+ORDER_MARGIN = 4000
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+class Case:
+    def __init__(self, spec):
+        self.spec = spec
+        self.seed = number(spec.get('seed', 1))
+        self.rng = np.random.default_rng(self.seed)
+        self.uw_table = channel.uw_table(number(spec.get('uw_seed', channel.UW_SEED)))
+        self.uw_slots = spec.get('uw_slots', [0, 1, 2, 3])
+        self.threshold = number(spec.get('threshold', 0x0800))
+        gains = spec.get('loop_gain', {'kp': 7, 'ki': 16})
+        self.kp, self.ki = gains['kp'], gains['ki']
+        ring = spec.get('ring', {})
+        self.ring_log2 = ring.get('log2', 5)
+        self.ring_size = 1 << self.ring_log2
+        self.desc_base = number(ring.get('desc_base', 0x0001_0000))
+        self.rpt_base = number(ring.get('rpt_base', 0x0002_0000))
+        self.axi = spec.get('axi', {})
+        self.wdog = number(spec.get('watchdog', 0))
+        self.channels = {c['ch']: dict(c) for c in spec['channels']}
+        self.bursts = [dict(b) for b in spec['bursts']]
+        self.events = [dict(e) for e in spec.get('events', [])]
+        self.by_name = {}
+        for pointer, burst in enumerate(self.bursts):
+            burst['pointer'] = burst.get('pointer', pointer)
+            burst.setdefault('name', f'b{pointer}')
+            self.by_name[burst['name']] = burst
+
+    # coefficient sets and channel set-up
+    def coefficient_sets(self):
+        sets = []
+        for entry in self.spec.get('coef_sets', [{'rolloff': 0.25}]):
+            taps = float_rx.mf_taps(entry.get('rolloff', 0.25), entry.get('droop_r'))
+            scaled = np.rint(taps[:16] / taps.sum() * 2**15).astype(np.int64)
+            sets.append(scaled)
+        return np.array(sets, dtype=np.int64)
+
+    def intervals(self, ch):
+        """Enable intervals [start, end) of a channel in input sample times."""
+        edges = [(0, 'enable')] if self.channels[ch].get('enabled', True) else []
+        for event in self.events:
+            if event['kind'] in ('enable', 'disable') and event['ch'] == ch:
+                edges.append((number(event['at']), event['kind']))
+        edges.sort(key=lambda e: e[0])
+        spans = []
+        for time, kind in edges:
+            if kind == 'enable' and (not spans or spans[-1][1] is not None):
+                spans.append([time, None])
+            elif kind == 'disable' and spans and spans[-1][1] is None:
+                spans[-1][1] = time
+        return [(s, self.length if e is None else e) for s, e in spans]
+
+    def interval_of(self, ch, time):
+        for index, (start, end) in enumerate(self.intervals(ch)):
+            if start <= time < end:
+                return index
+        return None
+
+
+def _burst_layout(b):
+    uw_len = b.get('uw_len', 64)
+    return uw_len, number(b['n']), b.get('pl', 0), b.get('pp', 0) if b.get('pl', 0) else 0
+
+
+def _truth_start(enable, r, nominal, timing):
+    return enable + 2 * r * nominal - (31 * r + 4) / 2 + timing * 4 * r
+
+
+def _nominal_time(enable, r, nominal):
+    return descriptor.sample0_time(enable, r) + 2 * r * nominal
+
+
+def _end_time(enable, r, b):
+    uw_len, n, pl, pp = _burst_layout(b)
+    symbols = trk.symbol_count(uw_len, n, pl, pp)
+    return int(_truth_start(enable, r, b['symbol'], b.get('timing', 0.0)) + 4 * r * (symbols + 8))
+
+
+def _place(case):
+    """Enable time of each burst's channel at its doorbell, data end times, stream length."""
+    case.length = 1 << 40
+    ends = []
+    for b in case.bursts:
+        c = case.channels[b['ch']]
+        index = case.interval_of(b['ch'], number(b.get('ring_at', 0)))
+        enable = case.intervals(b['ch'])[index][0] if index is not None else 0
+        b['enable_time'] = enable
+        b['data_end'] = _end_time(enable, c['r'], b) if 'symbol' in b else 0
+        ends.append(b['data_end'])
+    last_event = max([number(e.get('at', 0)) for e in case.events]
+                     + [number(case.spec.get('reset_at', 0))])
+    case.length = max(ends + [last_event]) + number(case.spec.get('tail', 4000))
+
+
+def _generate(case):
+    """12-bit input samples of every valid time."""
+    carriers = []
+    truths = {}
+    for ch, c in case.channels.items():
+        carrier = channel.Carrier(nco=regs.nco_word(c.get('freq', 0.0)), r=c['r'])
+        for b in case.bursts:
+            if b['ch'] != ch or not b.get('present', True) or 'symbol' not in b:
+                continue
+            uw_len, n, pl, pp = _burst_layout(b)
+            bits = case.rng.integers(0, 2, (n, 2))
+            carrier.bursts.append(channel.Burst(
+                start=_truth_start(b['enable_time'], c['r'], b['symbol'], b.get('timing', 0.0)),
+                n_data=n, esn0_db=b.get('esn0', 10.0), uw_index=b.get('uw', 0),
+                uw_len=uw_len, pilot_len=pl, pilot_period=pp if pl else 0,
+                phase=b.get('phase', 0.0), freq=b.get('freq', 0.0), ppm=b.get('ppm', 0.0),
+                bits=bits))
+            truths[b['name']] = bits
+        carriers.append(carrier)
+    x, _ = channel.generate(carriers, case.length, case.rng, table=case.uw_table)
+    case.xi, case.xq = channel.quantize12(x, case.spec.get('backoff_db', 12.0))
+
+
+def _nco_words(case, ch, start, end):
+    base = regs.nco_word(case.channels[ch].get('freq', 0.0))
+    words = np.full(end - start, base, dtype=np.int64)
+    for event in sorted(case.events, key=lambda e: number(e['at'])):
+        if event['kind'] == 'nco' and event['ch'] == ch:
+            at = number(event['at'])
+            word = regs.nco_word(event['freq'])
+            words[max(0, at - start):] = word
+    return words
+
+
+def _auto_gain(case, ch, mi, mq, coefficients):
+    """CH_GAIN that puts the buffer samples near 4096 rms over the channel's bursts."""
+    r = case.channels[ch]['r']
+    ci = frontend.cic(mi, r).astype(np.float64)
+    cq = frontend.cic(mq, r).astype(np.float64)
+    taps = mfilter.taps(coefficients) / 2**15
+    yi = np.convolve(ci, taps)[::2]
+    yq = np.convolve(cq, taps)[::2]
+    power = yi**2 + yq**2
+    level = math.sqrt(max(power[len(power) // 4:].mean(), 1e-9))
+    factor = 4096.0 / level
+    shift = max(0, math.ceil(-math.log2(factor)))
+    mantissa = int(min(2047, max(1, round(factor * 2**(shift + 10)))))
+    return regs.gain_value(min(shift, 31), mantissa)
+
+
+def _buffers(case, sets):
+    """Buffer samples (i, q) and err flags of every enable interval of every channel."""
+    case.buffer = {}
+    for ch, c in case.channels.items():
+        r = c['r']
+        for index, (start, end) in enumerate(case.intervals(ch)):
+            xi = case.xi[start:end]
+            xq = case.xq[start:end]
+            words = _nco_words(case, ch, start, end)
+            phases = frontend.nco_phases(words, len(xi))
+            mi, mq = frontend.mix(xi, xq, phases)
+            if 'gain' not in c:
+                c['gain'] = _auto_gain(case, ch, mi, mq, sets[c.get('cset', 0)])
+            shift, mantissa = regs.gain_fields(number(c['gain']))
+            li = frontend.gain(frontend.cic(mi, r), shift, mantissa)
+            lq = frontend.gain(frontend.cic(mq, r), shift, mantissa)
+            yi, yq = mfilter.filter_channel(li, lq, sets[c.get('cset', 0)])
+
+            # a disabled channel's bursts are cut, and the model may look past the cut
+            if end < case.length:
+                yi = np.concatenate([yi, np.zeros(4096, dtype=np.int64)])
+                yq = np.concatenate([yq, np.zeros(4096, dtype=np.int64)])
+            case.buffer[(ch, index)] = {'i': yi, 'q': yq,
+                                        'err': np.zeros(len(yi), dtype=np.int64),
+                                        'start': start, 'end': end}
+
+
+def _outputs_before(r, m):
+    """Filter outputs of a channel formed from its first m input samples."""
+    return max(0, m // (2 * r))
+
+
+def _single_channel(case, time):
+    enabled = [ch for ch in case.channels if case.interval_of(ch, time) is not None]
+    if len(enabled) != 1:
+        raise ValueError(f'an injection at {time} needs exactly one enabled channel')
+    return enabled[0]
+
+
+def _apply_sample_injections(case):
+    """Err flags that matched-filter and buffer injections place on buffer samples."""
+    for event in case.events:
+        if event['kind'] != 'inject' or event['group'] not in (1, 2):
+            continue
+        time = number(event['at'])
+        ch = _single_channel(case, time)
+        r = case.channels[ch]['r']
+        index = case.interval_of(ch, time)
+        buffer = case.buffer[(ch, index)]
+        m = time - buffer['start']
+        if event['group'] == 1:
+            n = 0
+            while (2 * n + 2) * r - 1 < m:
+                n += 1
+            buffer['err'][n + 1:n + 16] = 1
+        else:
+            first = 4 * (_outputs_before(r, m) // 4)
+            buffer['err'][first:first + 4] = 1
+
+
+def _symbol_injection(case, b, positions, layout):
+    """Data symbol (store) or output word (demapper) marked by a group 3 or 4 injection."""
+    for event in case.events:
+        if event['kind'] != 'inject' or event['group'] not in (3, 4):
+            continue
+        if event.get('burst') != b['name']:
+            continue
+        time = number(event['at'])
+        r = case.channels[b['ch']]['r']
+        buffer = case.buffer[(b['ch'], b['interval'])]
+        written = 4 * (_outputs_before(r, time - buffer['start']) // 4)
+
+        # the tracker has caught up in the long gap, so the next symbol is the first one
+        # whose samples are not yet written
+        first = next(k for k, m in enumerate(positions) if m + 3 > written)
+        kinds = trk.symbol_kinds(layout.uw_length, layout.ndata, layout.pl, layout.pp)
+        data_index = np.cumsum(kinds == 1) - 1
+        if event['group'] == 3:
+            later = [k for k in range(first, len(kinds)) if kinds[k] == 1]
+            return 'symbol', int(data_index[later[0]])
+        released = _released_data(layout, kinds, first)
+        return 'word', released // 4
+    return None
+
+
+def _released_data(layout, kinds, produced):
+    """Data symbols released for derotation once symbols 0 .. produced - 1 have arrived."""
+    if layout.blocks == 0:
+        return int((kinds[:produced] == 1).sum())
+    arrived = 0
+    for j in range(1, layout.blocks + 1):
+        if car.block_start(layout, j) + layout.pl <= produced:
+            arrived = j
+    first = min(max(layout.lookahead, 1), layout.blocks)
+    ready = arrived if arrived >= first else -1
+    released = 0
+    group = 0
+    for t, kind in enumerate(kinds[:produced]):
+        if kind == 2 and kinds[t - 1] != 2:
+            group += 1
+        if kind == 1 and min(group + layout.lookahead, layout.blocks) <= ready:
+            released += 1
+    return released
+
+
+def _descriptor_words(case, b):
+    c = case.channels[b['ch']]
+    uw_len, n, pl, pp = _burst_layout(b)
+    enable = b['enable_time']
+    start = number(b['start']) if 'start' in b else _nominal_time(enable, c['r'], b['symbol'])
+    fields = dict(channel=b['ch'], w=b.get('w', 4), uw_index=b.get('uw', 0),
+                  uw_length=(32, 48, 64).index(uw_len), pl=pl, pp=pp,
+                  gain_fixed=1 if 'gain' in b else 0, start=start & MASK32, n=n,
+                  gain=number(b.get('gain', 0)), output=number(b['out']))
+    fields.update({k: number(v) for k, v in b.get('fields', {}).items()})
+    words = descriptor.pack(**fields)
+    for word, value in b.get('raw', {}).items():
+        words[int(word)] |= number(value)
+    return words
+
+
+def _llr_plan(case, b, data, requests, fail=None, fail_kind=None, bad_word=None,
+              lowest=-1, highest=None):
+    """Allowed LLR writes: a prefix 0 .. a of the requests, lowest <= a <= highest."""
+    if highest is None:
+        highest = len(requests) - 1
+    return {'out': number(b['out']), 'data': bytes(data).hex(),
+            'requests': [[r.first_word, r.beats, demap.request_bytes(r)] for r in requests],
+            'fail': fail, 'fail_kind': fail_kind, 'bad_word': bad_word,
+            'lowest': lowest, 'highest': highest, 'file': f'llr_{b["pointer"]}.hex',
+            'words': -(-len(data) // 8)}
+
+
+def _requests_needing(case, b, positions, layout, time):
+    """Highest request whose words depend only on samples formed before a time."""
+    r = case.channels[b['ch']]['r']
+    buffer = case.buffer[(b['ch'], b['interval'])]
+    formed = _outputs_before(r, time - buffer['start'])
+    kinds = trk.symbol_kinds(layout.uw_length, layout.ndata, layout.pl, layout.pp)
+    produced = sum(1 for m in positions if m + 2 < formed)
+    released = _released_data(layout, kinds, produced)
+    words = released // 4
+    highest = -1
+    for index, request in enumerate(demap.requests(number(b['out']), layout.ndata, b['ch'])):
+        if request.first_word + request.beats <= words:
+            highest = index
+    return highest
+
+
+def _predict(case, b, sets):
+    """Expected report options and LLR writes of one burst."""
+    c = case.channels[b['ch']]
+    uw_len, n, pl, pp = _burst_layout(b)
+    words = _descriptor_words(case, b)
+    ring_time = number(b.get('ring_at', 0))
+    zero = report.Report(index=b['pointer'] % case.ring_size, channel=b['ch'])
+    expect = {'name': b['name'], 'pointer': b['pointer'], 'channel': b['ch'],
+              'ring_at': ring_time, 'data_end': b['data_end'], 'any': [], 'llr': None,
+              'halted': bool(b.get('halted'))}
+
+    # descriptor read faults
+    fault = b.get('desc_fault')
+    if fault == 'bus':
+        expect.update(kind='desc_bus', report=zero._replace(status=BUS, detail=0x20)._asdict(),
+                      any=['channel'])
+        return expect
+    if fault == 'parity':
+        expect.update(kind='desc_parity', report=zero._replace(status=PARITY, detail=3)._asdict(),
+                      any=['channel'])
+        return expect
+
+    # checks
+    enable_mask = sum(1 << ch for ch in case.channels if case.interval_of(ch, ring_time) is not None)
+    written = [slot in case.uw_slots for slot in range(4)]
+    failed = descriptor.check(words, enable_mask, written)
+    if failed:
+        expect.update(kind='illegal', report=zero._replace(status=ILLEGAL, detail=failed)._asdict())
+        return expect
+
+    # conversion
+    d = descriptor.unpack(words)
+    b['interval'] = case.interval_of(b['ch'], ring_time)
+    enable = case.buffer[(b['ch'], b['interval'])]['start']
+    converted = descriptor.convert(d, ring_time, enable, c['r'])
+    if converted is None or b.get('expect') == 'late':
+        if converted is not None:
+            # late at arming: the span start has left the history before the doorbell
+            buffer = case.buffer[(b['ch'], b['interval'])]
+            formed = _outputs_before(c['r'], ring_time - buffer['start'])
+            if formed - 4 * (converted.span_start // 4) <= 508 + 64:
+                raise ValueError(f'burst {b["name"]} is not surely late')
+        expect.update(kind='late', report=zero._replace(status=LATE)._asdict())
+        return expect
+
+    aborted = [e for e in case.events if e['kind'] == 'abort' and e['burst'] == b['name']]
+    if aborted and aborted[0].get('state') in ('queued', 'pending'):
+        detail = 0 if aborted[0]['state'] == 'queued' else 1
+        expect.update(kind='abort_early', report=zero._replace(status=ABORT, detail=detail)._asdict())
+        return expect
+
+    # acquisition
+    buffer = case.buffer[(b['ch'], b['interval'])]
+    bits = case.uw_table[d.uw_index, :uw_len]
+    result = acq.acquire(buffer['i'], buffer['q'], converted.nominal, d.w, bits,
+                         case.threshold, buffer['err'])
+    gain = d.gain if d.gain_fixed else result.gain
+    filled = zero._replace(metric=result.metric, threshold=result.thr_prod,
+                           offset=result.offset, frequency=acq.wrap(result.freq, 16),
+                           phase_est=acq.wrap(result.phase, 16), amplitude=result.amp,
+                           esn0=result.esn0, gain=gain)
+    expect['acq'] = result._asdict()
+    if b.get('expect_found', True) != bool(result.found):
+        raise ValueError(f'burst {b["name"]}: the model gives found={result.found}')
+    if not result.found:
+        expect.update(kind='no_uw', report=filled._replace(status=NO_UW)._asdict())
+        return expect
+    if result.err:
+        expect.update(kind='acq_parity', report=filled._replace(status=PARITY, detail=1)._asdict())
+        return expect
+
+    # tracking, carrier and LLRs
+    count = trk.symbol_count(uw_len, n, pl, pp)
+    track = trk.track(buffer['i'], buffer['q'], result.start, result.frac, case.kp, case.ki,
+                      count, buffer['err'])
+    carrier = car.carrier(track.i, track.q, bits, n, pl, pp, track.err)
+    layout = car.layout(uw_len, n, pl, pp)
+    symbol_err = carrier.err.copy()
+    marked = _symbol_injection(case, b, track.positions, layout)
+    if marked and marked[0] == 'symbol':
+        symbol_err[marked[1]] = 1
+    data, beats, requests, flags = demap.demap(carrier.i, carrier.q, gain, number(b['out']),
+                                               b['ch'], symbol_err)
+    if marked and marked[0] == 'word':
+        flags[marked[1]] = 1
+    expect['symbols'] = {'i': track.i.tolist(), 'q': track.q.tolist()}
+
+    # parity on an LLR beat
+    bad = np.flatnonzero(flags)
+    if len(bad):
+        word = int(bad[0])
+        fail = next(k for k, r in enumerate(requests) if r.first_word <= word < r.first_word + r.beats)
+        expect.update(kind='llr_parity', report=filled._replace(status=PARITY, detail=2)._asdict(),
+                      llr=_llr_plan(case, b, data, requests, fail, 'parity', word, fail))
+        return expect
+
+    # bus error on an LLR write
+    if 'llr_error' in b:
+        fail = b['llr_error']
+        expect.update(kind='llr_bus', report=filled._replace(status=BUS, detail=1)._asdict(),
+                      llr=_llr_plan(case, b, data, requests, fail, 'bus', None, fail))
+        b['error_range'] = (requests[fail].addr, requests[fail].addr + 8 * requests[fail].beats)
+        return expect
+
+    # stops decided by an event at a known sample time
+    stops = [e for e in case.events if e.get('burst') == b['name'] and e['kind'] == 'abort'] + \
+            [e for e in case.events if e['kind'] == 'disable' and e['ch'] == b['ch']
+             and buffer['start'] <= number(e['at']) <= buffer['end']
+             and number(e['at']) > ring_time]
+    if stops:
+        highest = _requests_needing(case, b, track.positions, layout, number(stops[0]['at']))
+        if highest >= len(requests) - 1:
+            raise ValueError(f'burst {b["name"]} has all its data before its stop')
+        expect.update(kind='abort_running',
+                      report=filled._replace(status=ABORT, detail=2)._asdict(),
+                      llr=_llr_plan(case, b, data, requests, highest=highest))
+        return expect
+    if b.get('expect') == 'watchdog':
+        expect.update(kind='watchdog', report=filled._replace(status=WATCHDOG, detail=2)._asdict(),
+                      llr=_llr_plan(case, b, data, requests, highest=len(requests) - 2))
+        return expect
+    if b.get('expect') == 'overrun':
+        expect.update(kind='overrun', report=filled._replace(status=OVERRUN)._asdict(),
+                      llr=_llr_plan(case, b, data, requests, highest=len(requests) - 2))
+        return expect
+
+    expect.update(kind='ok', report=filled._replace(status=OK, rate=track.rate,
+                                                    llr_bytes=2 * n)._asdict(),
+                  llr=_llr_plan(case, b, data, requests, lowest=len(requests) - 1))
+    return expect
+
+
+class Script:
+    def __init__(self):
+        self.lines = []
+
+    def add(self, *words):
+        self.lines.append(' '.join(w if isinstance(w, str) else f'{w:x}' for w in words))
+
+    def write(self, address, value):
+        self.add('write', address, value & MASK32)
+
+
+def _setup(case, script, sets, first=True):
+    axi = case.axi
+    script.add('axi', axi.get('rd', 20), axi.get('wr', 20), axi.get('ar', 0), axi.get('aw', 0),
+               axi.get('w', 0), axi.get('r', 0), axi.get('b', 0), axi.get('seed', case.seed))
+    script.write(regs.THRESHOLD, case.threshold)
+    script.write(regs.LOOP_GAIN, regs.loop_gain_value(case.kp, case.ki))
+    if case.wdog:
+        script.write(regs.WDOG_LIMIT, case.wdog)
+    for k, word in enumerate(regs.coef_words(sets)):
+        script.write(regs.COEF_BASE + 4 * k, word)
+    for slot in case.uw_slots:
+        for k, word in enumerate(regs.uw_words(case.uw_table[slot])):
+            script.write(regs.UW_BASE + 4 * (4 * slot + k), word)
+    for ch, c in sorted(case.channels.items()):
+        script.write(regs.channel_register(ch, regs.CH_R), c['r'])
+        script.write(regs.channel_register(ch, regs.CH_GAIN), number(c['gain']))
+        script.write(regs.channel_register(ch, regs.CH_CSET), c.get('cset', 0))
+        script.write(regs.channel_register(ch, regs.CH_NCO), regs.nco_word(c.get('freq', 0.0)))
+    script.write(regs.DESC_BASE, case.desc_base)
+    script.write(regs.RPT_BASE, case.rpt_base)
+    script.write(regs.RING_SIZE, case.ring_log2)
+    script.write(regs.IRQ_ENABLE, 0xF)
+
+
+def _stream(case, gaps):
+    """Sample file lines with the invalid gaps, and the line at which each gap starts."""
+    lines = []
+    starts = {}
+    position = 0
+    for time in sorted(gaps):
+        chunk = range(position, time)
+        lines.extend(f'1 {case.xi[t] & 0xFFF:03x} {case.xq[t] & 0xFFF:03x}' for t in chunk)
+        starts[time] = len(lines)
+        lines.extend(['0 000 000'] * gaps[time])
+        position = time
+    lines.extend(f'1 {case.xi[t] & 0xFFF:03x} {case.xq[t] & 0xFFF:03x}'
+                 for t in range(position, case.length))
+    return lines, starts
+
+
+def _build_phase(spec, out_dir, prefix, first, last):
+    case = Case(spec)
+    _place(case)
+    _generate(case)
+    sets = case.coefficient_sets()
+    _buffers(case, sets)
+    _apply_sample_injections(case)
+
+    expected_bursts = [_predict(case, b, sets) for b in case.bursts]
+
+    # event times and their gaps
+    timed = {}
+    for b in case.bursts:
+        timed.setdefault(number(b.get('ring_at', 0)), []).append(('ring', b))
+    for event in case.events:
+        timed.setdefault(number(event['at']), []).append(('event', event))
+    gaps = {}
+    for time, items in timed.items():
+        if time == 0:
+            continue
+        long_gap = any(kind == 'event' and item['kind'] == 'inject' and item['group'] in (1, 2, 3, 4)
+                       for kind, item in items)
+        gaps[time] = LONG_GAP if long_gap else GAP
+    lines, starts = _stream(case, gaps)
+    (out_dir / f'{prefix}samples.txt').write_text('\n'.join(lines) + '\n')
+
+    script = Script()
+    _setup(case, script, sets)
+    allowed = [(case.rpt_base, case.rpt_base + 32 * case.ring_size)]
+    for slot in range(case.ring_size):
+        for k in range(8):
+            script.add('word', case.rpt_base + 32 * slot + 4 * k, 0)
+    for b, e in zip(case.bursts, expected_bursts):
+        if e['llr'] is not None:
+            low = e['llr']['out']
+            high = low + 8 * e['llr']['words']
+            allowed.append((low, high))
+            for address in range(low, high + GUARD, 4):
+                script.add('word', address, FILL * 0x0101_0101)
+    for low, high in allowed:
+        script.add('allow', low, high)
+    for b in case.bursts:
+        if 'error_range' in b:
+            script.add('axi_error', 1, *b['error_range'])
+        if b.get('desc_fault') == 'bus':
+            address = case.desc_base + 32 * (b['pointer'] % case.ring_size)
+            script.add('axi_error', 0, address, address + 32)
+    if first:
+        script.add('log', 'b.log')
+
+    def ring(bs):
+        for b in bs:
+            for k, word in enumerate(_descriptor_words(case, b)):
+                script.add('word', case.desc_base + 32 * (b['pointer'] % case.ring_size) + 4 * k, word)
+        for b in bs:
+            if b.get('desc_fault') == 'parity':
+                script.write(regs.ERR_INJECT, 5)
+        tail = max(b['pointer'] for b in bs) + 1
+        script.write(regs.DESC_TAIL, tail % (2 * case.ring_size))
+
+    enable = sum(1 << ch for ch in case.channels if case.interval_of(ch, 0) is not None)
+    script.write(regs.CH_ENABLE, enable)
+    script.write(regs.CTRL, 1)
+    first = [b for kind, b in timed.get(0, []) if kind == 'ring']
+    for kind, event in timed.get(0, []):
+        if kind == 'event' and event['kind'] == 'inject':
+            script.write(regs.ERR_INJECT, event['group'])
+    if first:
+        ring(first)
+    script.add('samples', f'{prefix}samples.txt')
+
+    snapshots = []
+    reported = 0
+    for time in sorted(t for t in timed if t):
+        script.add('at_line', starts[time] + 1)
+        for kind, item in timed[time]:
+            if kind == 'event':
+                _event_commands(case, script, item, enable)
+                if item['kind'] in ('enable', 'disable'):
+                    bit = 1 << item['ch']
+                    enable = enable | bit if item['kind'] == 'enable' else enable & ~bit
+                if item['kind'] == 'drain':
+                    count = item['reports']
+                    script.add('wait_reports', count % (2 * case.ring_size), 200000)
+                    script.add('dump', f'{case.rpt_base:x}', f'{32 * case.ring_size:x}',
+                               f'{prefix}rpt_{len(snapshots)}.hex')
+                    snapshots.append({'file': f'{prefix}rpt_{len(snapshots)}.hex', 'from': reported,
+                                      'to': count})
+                    reported = count
+                    script.write(regs.RPT_HEAD, count % (2 * case.ring_size))
+        bs = [item for kind, item in timed[time] if kind == 'ring']
+        if bs:
+            ring(bs)
+
+    if not last:
+        # traffic is cut by the reset, so nothing of this phase is checked but its writes
+        reset_at = number(spec['reset_at'])
+        script.add('at_line', reset_at + sum(g for t, g in gaps.items() if t <= reset_at))
+        script.lines.extend(spec['reset'])
+        for e in expected_bursts:
+            e['kind'] = 'cut'
+        return script.lines, {'bursts': [], 'allowed': allowed, 'snapshots': [],
+                              'error_ranges': [], 'lines': len(lines)}
+
+    script.add('wait_samples')
+    for line in case.spec.get('final', []):
+        script.lines.append(line)
+    total = spec.get('reports', sum(1 for b in case.bursts if not b.get('halted')))
+    script.add('wait_reports', total % (2 * case.ring_size), number(spec.get('report_wait', 300000)))
+    script.add('dump', f'{case.rpt_base:x}', f'{32 * case.ring_size:x}', f'{prefix}rpt_{len(snapshots)}.hex')
+    snapshots.append({'file': f'{prefix}rpt_{len(snapshots)}.hex', 'from': reported, 'to': total})
+    for e in expected_bursts:
+        if e['llr'] is not None:
+            script.add('dump', f'{e["llr"]["out"]:x}', f'{8 * e["llr"]["words"] + GUARD:x}',
+                       prefix + e['llr']['file'])
+
+    # counters and idle state
+    kinds = [e['kind'] for e in expected_bursts]
+    script.add('read', regs.LATE_COUNT, kinds.count('late'), MASK32)
+    script.add('read', regs.MISSED_COUNT, kinds.count('no_uw'), MASK32)
+    script.add('read', regs.OVERRUN_COUNT, kinds.count('overrun'), MASK32)
+    script.add('read', regs.RPT_TAIL, total % (2 * case.ring_size), 0x1FF)
+    for e in expected_bursts:
+        if e['llr'] is not None:
+            e['llr']['file'] = prefix + e['llr']['file']
+
+    expected = {
+        'lines': len(lines),
+        'ring_log2': case.ring_log2, 'rpt_base': case.rpt_base,
+        'snapshots': snapshots, 'bursts': expected_bursts, 'allowed': allowed,
+        'error_ranges': [list(b['error_range']) for b in case.bursts if 'error_range' in b],
+        'gains': {str(ch): number(c['gain']) for ch, c in case.channels.items()},
+        'ring_lines': {str(t): starts.get(t, 0) for t in timed},
+    }
+    return script.lines, expected
+
+
+def build(spec, out_dir):
+    out_dir = Path(out_dir)
+    out_dir.mkdir(parents=True, exist_ok=True)
+    if 'random' in spec:
+        spec = random_spec(spec['random'])
+        (out_dir / 'case.json').write_text(json.dumps(spec, indent=1))
+    phases = spec.get('phases', [spec])
+    lines = []
+    allowed = []
+    samples = 0
+    for number_, phase in enumerate(phases):
+        last = number_ == len(phases) - 1
+        prefix = '' if last else f'p{number_}_'
+        script, expected = _build_phase(phase, out_dir, prefix, number_ == 0, last)
+        lines.extend(script)
+        allowed.extend(expected['allowed'])
+        samples += expected['lines']
+    expected['allowed'] = allowed
+    expected['max_cycles'] = int(1.5 * samples) + 100 * len(lines) + 400000
+    (out_dir / 'script.txt').write_text('\n'.join(lines) + '\n')
+    (out_dir / 'expected.json').write_text(json.dumps(expected))
+    return expected
+
+
+
+
+def _event_commands(case, script, event, enable):
+    kind = event['kind']
+    if kind == 'abort':
+        b = case.by_name[event['burst']]
+        script.write(regs.ABORT, b['pointer'] % case.ring_size)
+    elif kind == 'enable':
+        script.write(regs.CH_ENABLE, enable | 1 << event['ch'])
+    elif kind == 'disable':
+        script.write(regs.CH_ENABLE, enable & ~(1 << event['ch']))
+    elif kind == 'nco':
+        script.write(regs.channel_register(event['ch'], regs.CH_NCO), regs.nco_word(event['freq']))
+    elif kind == 'inject':
+        script.write(regs.ERR_INJECT, event['group'])
+    elif kind == 'hold_b':
+        script.add('hold_b', int(event['hold']))
+    elif kind == 'commands':
+        script.lines.extend(event['lines'])
+
+
+def read_hex(path):
+    text = Path(path).read_text().split()
+    return bytes.fromhex(''.join(text))
+
+
+def _check_report(problems, e, got, pointer, ring_log2):
+    want = dict(e['report'])
+    want['phase'] = report.ring_slot(pointer, ring_log2)[1]
+    for name in report.FIELDS:
+        if name in e['any'] or name == 'llr_bytes' and e['llr'] is not None:
+            continue
+        if getattr(got, name) != want[name]:
+            problems.append(f'burst {e["name"]} (index {want["index"]}): report {name} '
+                            f'{getattr(got, name)}, expected {want[name]}')
+
+
+def _check_llr(problems, e, got, out_dir):
+    plan = e['llr']
+    path = Path(out_dir) / plan['file']
+    if not path.exists():
+        problems.append(f'burst {e["name"]}: no dump {plan["file"]}')
+        return
+    memory = read_hex(path)
+    model = bytes.fromhex(plan['data'])
+    model = model + bytes(8 * plan['words'] - len(model))
+    fill = bytes([FILL])
+
+    # every request is either written as the model says or untouched
+    written = []
+    for index, (first, beats, count) in enumerate(plan['requests']):
+        low, high = 8 * first, 8 * (first + beats)
+        part = memory[low:high]
+        if index == plan['fail']:
+            if plan['fail_kind'] == 'parity':
+                bad = 8 * plan['bad_word']
+                if part[:bad - low] != model[low:bad]:
+                    problems.append(f'burst {e["name"]}: bytes before the bad beat differ')
+                if part[bad - low:] != fill * (high - bad):
+                    problems.append(f'burst {e["name"]}: bytes from the bad beat on were written')
+            written.append(None)
+            continue
+        if part == model[low:high]:
+            written.append(True)
+        elif part == fill * (high - low):
+            written.append(False)
+        else:
+            diff = next(i for i in range(high - low) if part[i] != model[low + i])
+            problems.append(f'burst {e["name"]}: LLR byte {low + diff} is {part[diff]:02x}, '
+                            f'expected {model[low + diff]:02x}')
+            written.append(True)
+    if memory[8 * plan['words']:] != fill * GUARD:
+        problems.append(f'burst {e["name"]}: bytes written past the last LLR word')
+
+    # the written requests form a prefix, within the bounds the case allows
+    flags = [w for w in written if w is not None]
+    done = sum(flags)
+    if flags != [True] * done + [False] * (len(flags) - done):
+        problems.append(f'burst {e["name"]}: written requests are not a prefix: {written}')
+    last = -1
+    for index, w in enumerate(written):
+        if w or (w is None and index < len(written) - 1 and written[index + 1]):
+            last = index
+    if plan['fail'] is not None and last < plan['fail']:
+        last = plan['fail']
+    if not plan['lowest'] <= last <= plan['highest']:
+        problems.append(f'burst {e["name"]}: requests 0 to {last} written, allowed '
+                        f'{plan["lowest"]} to {plan["highest"]}')
+    count = sum(r[2] for i, r in enumerate(plan['requests']) if written[i])
+    if got is not None and got.llr_bytes != count:
+        problems.append(f'burst {e["name"]}: report llr_bytes {got.llr_bytes}, '
+                        f'memory holds {count}')
+
+
+def compare(expected, out_dir):
+    out_dir = Path(out_dir)
+    problems = []
+    ring_log2 = expected['ring_log2']
+    size = 1 << ring_log2
+
+    # reports by ring pointer
+    reports = []
+    for snap in expected['snapshots']:
+        path = out_dir / snap['file']
+        if not path.exists():
+            problems.append(f'no report dump {snap["file"]}')
+            continue
+        data = read_hex(path)
+        for pointer in range(snap['from'], snap['to']):
+            slot = pointer % size
+            words = descriptor.from_bytes(data[32 * slot:32 * slot + 32])
+            extra = report.unassigned_bits(words)
+            if any(extra):
+                problems.append(f'report {pointer}: unassigned bits set {extra}')
+            reports.append((pointer, report.unpack(words)))
+
+    # every descriptor exactly one report, matched by index to the oldest open descriptor
+    open_bursts = sorted(expected['bursts'], key=lambda e: e['pointer'])
+    matched = {}
+    for pointer, got in reports:
+        candidates = [e for e in open_bursts if e['pointer'] % size == got.index
+                      and e['name'] not in matched and not e['halted']]
+        if not candidates:
+            problems.append(f'report {pointer}: index {got.index} matches no open descriptor')
+            continue
+        matched[candidates[0]['name']] = (pointer, got)
+    for e in expected['bursts']:
+        if e['name'] not in matched and not e['halted']:
+            problems.append(f'burst {e["name"]} (index {e["pointer"] % size}): no report')
+
+    # fields and LLR bytes
+    for e in expected['bursts']:
+        pointer, got = matched.get(e['name'], (None, None))
+        if got is not None:
+            _check_report(problems, e, got, pointer, ring_log2)
+        if e['llr'] is not None:
+            _check_llr(problems, e, got, out_dir)
+
+    # bursts that ran on one channel report in ring order
+    for ch in range(8):
+        ran = [(e['pointer'], matched[e['name']][0]) for e in expected['bursts']
+               if e['channel'] == ch and e['kind'] in RAN and e['name'] in matched]
+        order = [p for _, p in sorted(ran)]
+        if order != sorted(order):
+            problems.append(f'channel {ch}: running bursts reported out of ring order')
+
+    # a burst that never ran reports ahead of an older running burst that is still far from
+    # its end, because it is reported as soon as it ends
+    for young in expected['bursts']:
+        if young['kind'] in RAN or young['name'] not in matched:
+            continue
+        for old in expected['bursts']:
+            if (old['channel'] == young['channel'] and old['pointer'] < young['pointer']
+                    and old['kind'] in RAN and old['name'] in matched
+                    and old.get('data_end', 0) - young['ring_at'] > ORDER_MARGIN
+                    and matched[old['name']][0] < matched[young['name']][0]):
+                problems.append(f'burst {young["name"]} reported after the older running '
+                                f'burst {old["name"]}')
+
+    # writes only inside the permitted ranges, error responses only where configured
+    log = out_dir / 'b.log'
+    if not log.exists():
+        problems.append('no write log')
+    else:
+        for line in log.read_text().splitlines():
+            _, cycle, address, resp = line.split()
+            address = int(address, 16)
+            if not any(low <= address < high for low, high in expected['allowed']):
+                problems.append(f'write at {address:08x} in cycle {cycle} outside the permitted ranges')
+            in_error = any(low <= address < high for low, high in expected['error_ranges'])
+            if int(resp) != 0 and not in_error:
+                problems.append(f'write at {address:08x} answered {resp} outside an error range')
+    return problems
+
+
+def random_spec(options):
+    """A case drawn from a seed: channels within the load rule and back-to-back bursts."""
+    rng = np.random.default_rng(options['seed'])
+    rates = [4, 8, 16, 32]
+    channels = []
+    load = 0.0
+    frequencies = np.linspace(-0.4, 0.4, 8)
+    for ch in rng.permutation(8)[:options.get('channels', 4)]:
+        r = int(rng.choice([x for x in rates if load + 1 / x <= 1] or [256]))
+        load += 1 / r
+        channels.append({'ch': int(ch), 'r': r, 'freq': float(frequencies[ch]),
+                         'cset': int(rng.integers(0, 2))})
+    bursts = []
+    out = 0x0010_0000
+    for c in channels:
+        symbol = int(rng.integers(40, 120))
+        for _ in range(int(rng.integers(1, options.get('bursts', 3) + 1))):
+            uw_len = int(rng.choice([32, 48, 64]))
+            n = int(rng.integers(64, options.get('max_data', 300)))
+            pl = int(rng.choice([0, 4, 8]))
+            pp = int(rng.choice([16, 32, 64])) if pl else 0
+            w = int(rng.integers(0, 9))
+            burst = {'ch': c['ch'], 'symbol': symbol, 'w': w, 'uw': int(rng.integers(0, 4)),
+                     'uw_len': uw_len, 'n': n, 'pl': pl, 'pp': pp,
+                     'esn0': float(rng.uniform(6, 12)), 'phase': float(rng.uniform(0, 6.28)),
+                     'freq': float(rng.uniform(-0.004, 0.004)),
+                     'timing': float(rng.uniform(-0.8, 0.8) * w), 'ppm': float(rng.uniform(-100, 100)),
+                     'out': out}
+            if rng.random() < 0.2:
+                burst['gain'] = int(rng.integers(0x2000, 0x8000))
+            bursts.append(burst)
+            symbols = trk.symbol_count(uw_len, n, pl, pp)
+            symbol += 2 * (symbols + int(rng.integers(4, 40)))
+            out += 128 * -(-(2 * n + 16) // 128)
+    bursts.sort(key=lambda b: b['symbol'] * 2 * next(c['r'] for c in channels if c['ch'] == b['ch']))
+    return {'seed': options['seed'], 'channels': channels, 'bursts': bursts,
+            'coef_sets': [{'rolloff': 0.25, 'droop_r': 8}, {'rolloff': 0.25}],
+            'axi': {'rd': 20, 'wr': 20, 'ar': 20, 'aw': 20, 'w': 20, 'r': 20, 'b': 20}}
