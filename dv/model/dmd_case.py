@@ -63,6 +63,7 @@ class Case:
         self.by_name = {}
         for pointer, burst in enumerate(self.bursts):
             burst['pointer'] = burst.get('pointer', pointer)
+            burst['order'] = pointer
             burst.setdefault('name', f'b{pointer}')
             self.by_name[burst['name']] = burst
 
@@ -311,7 +312,7 @@ def _llr_plan(case, b, data, requests, fail=None, fail_kind=None, bad_word=None,
     return {'out': number(b['out']), 'data': bytes(data).hex(),
             'requests': [[r.first_word, r.beats, demap.request_bytes(r)] for r in requests],
             'fail': fail, 'fail_kind': fail_kind, 'bad_word': bad_word,
-            'lowest': lowest, 'highest': highest, 'file': f'llr_{b["pointer"]}.hex',
+            'lowest': lowest, 'highest': highest, 'file': f'llr_{b["order"]}.hex',
             'words': -(-len(data) // 8)}
 
 
