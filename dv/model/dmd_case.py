@@ -32,7 +32,7 @@ OK, BUS, PARITY, ILLEGAL, WATCHDOG, ABORT, NO_UW, LATE, OVERRUN = range(9)
 RAN = {'ok', 'llr_bus', 'llr_parity', 'watchdog', 'abort_running', 'no_uw', 'overrun'}
 
 # a burst that never ran reports before an older running burst of its channel when the
-# older one still needs this many input samples after the younger one's doorbell
+# older one still needs this many input samples after the younger one ends
 ORDER_MARGIN = 4000
 
 
@@ -464,6 +464,37 @@ def _predict(case, b, sets):
     return expect
 
 
+def _end_times(case, expected_bursts):
+    """Input sample time at which each burst that never ran ends, by a walk of dispatch.
+
+    Only the oldest undispatched descriptor is checked, and it waits while its channel has
+    a pending burst, so a burst that never ran can end long after its doorbell.
+    """
+    cursor = 0
+    armed = {}
+    finished = {}
+    for b, e in sorted(zip(case.bursts, expected_bursts), key=lambda pair: pair[0]['pointer']):
+        cursor = max(cursor, e['ring_at'])
+        if e['kind'] in ('illegal', 'desc_bus', 'desc_parity') or 'interval' not in b:
+            e['ends_at'] = cursor
+            continue
+        ch = b['ch']
+        cursor = max(cursor, armed.get(ch, 0))
+        aborted = [number(x['at']) for x in case.events
+                   if x['kind'] == 'abort' and x['burst'] == b['name']]
+        if e['kind'] == 'abort_early':
+            e['ends_at'] = aborted[0]
+            armed[ch] = aborted[0]
+            continue
+        c = case.channels[ch]
+        span = b.get('symbol', 0) - 2 * b.get('w', 4) - 3
+        start = case.buffer[(ch, b['interval'])]['start'] + 2 * c['r'] * span
+        arm = max(cursor, finished.get(ch, 0), start)
+        e['ends_at'] = arm
+        armed[ch] = arm
+        finished[ch] = max(arm, b['data_end'])
+
+
 class Script:
     def __init__(self):
         self.lines = []
@@ -524,6 +555,7 @@ def _build_phase(spec, out_dir, prefix, first, last):
     _apply_sample_injections(case)
 
     expected_bursts = [_predict(case, b, sets) for b in case.bursts]
+    _end_times(case, expected_bursts)
 
     # event times and their gaps
     timed = {}
@@ -584,6 +616,7 @@ def _build_phase(spec, out_dir, prefix, first, last):
             script.write(regs.ERR_INJECT, event['group'])
     if first:
         ring(first)
+    script.lines.extend(spec.get('start', []))
     script.add('samples', f'{prefix}samples.txt')
 
     snapshots = []
@@ -637,6 +670,7 @@ def _build_phase(spec, out_dir, prefix, first, last):
     script.add('read', regs.MISSED_COUNT, kinds.count('no_uw'), MASK32)
     script.add('read', regs.OVERRUN_COUNT, kinds.count('overrun'), MASK32)
     script.add('read', regs.RPT_TAIL, total % (2 * case.ring_size), 0x1FF)
+    script.add('read', regs.STATUS, 1, 0x1FF07)
     for e in expected_bursts:
         if e['llr'] is not None:
             e['llr']['file'] = prefix + e['llr']['file']
@@ -830,7 +864,7 @@ def compare(expected, out_dir):
         for old in expected['bursts']:
             if (old['channel'] == young['channel'] and old['pointer'] < young['pointer']
                     and old['kind'] in RAN and old['name'] in matched
-                    and old.get('data_end', 0) - young['ring_at'] > ORDER_MARGIN
+                    and old.get('data_end', 0) - young['ends_at'] > ORDER_MARGIN
                     and matched[old['name']][0] < matched[young['name']][0]):
                 problems.append(f'burst {young["name"]} reported after the older running '
                                 f'burst {old["name"]}')

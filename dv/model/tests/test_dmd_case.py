@@ -3,8 +3,13 @@ from pathlib import Path
 
 import pytest
 
-import dmd_case
-from wfec_dmd_model import report
+# an import failure fails every test here instead of stopping the whole collection
+try:
+    import dmd_case
+    from wfec_dmd_model import report
+    MISSING = None
+except ImportError as error:
+    MISSING = error
 
 CASES = Path(__file__).resolve().parents[2] / 'tests' / 'cases' / 'dmd'
 NAMES = sorted(path.stem for path in CASES.glob('*.json'))
@@ -75,6 +80,8 @@ def fake_outputs(expected, out_dir, order=None):
 
 @pytest.fixture(scope='module')
 def built(tmp_path_factory):
+    if MISSING is not None:
+        pytest.fail(f'the demodulator model cannot be imported: {MISSING}')
     results = {}
     for name in NAMES:
         out = tmp_path_factory.mktemp(name)
@@ -83,6 +90,7 @@ def built(tmp_path_factory):
 
 
 def test_every_case_is_listed():
+    assert MISSING is None, MISSING
     assert len(NAMES) >= 24
 
 
