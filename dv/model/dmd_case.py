@@ -283,7 +283,8 @@ def _released_data(layout, kinds, produced):
     for t, kind in enumerate(kinds[:produced]):
         if kind == 2 and kinds[t - 1] != 2:
             group += 1
-        if kind == 1 and min(group + layout.lookahead, layout.blocks) <= ready:
+        state = min(group + layout.lookahead, layout.blocks)
+        if kind == 1 and (state == 0 or state <= ready):
             released += 1
     return released
 
