@@ -672,6 +672,9 @@ def _build_phase(spec, out_dir, prefix, first, last):
     script.add('read', regs.OVERRUN_COUNT, kinds.count('overrun'), MASK32)
     script.add('read', regs.RPT_TAIL, total % (2 * case.ring_size), 0x1FF)
     script.add('read', regs.STATUS, 1, 0x1FF07)
+    script.add('read', regs.IRQ_STATUS, int(total != reported), 0xF)
+    script.write(regs.RPT_HEAD, total % (2 * case.ring_size))
+    script.add('read', regs.IRQ_STATUS, 0, 0xF)
     for e in expected_bursts:
         if e['llr'] is not None:
             e['llr']['file'] = prefix + e['llr']['file']
@@ -756,13 +759,16 @@ def _check_llr(problems, e, got, out_dir):
         return
     memory = read_hex(path)
     model = bytes.fromhex(plan['data'])
-    model = model + bytes(8 * plan['words'] - len(model))
     fill = bytes([FILL])
+
+    # the last beat has strobes for the LLR bytes only, so its padding is never written
+    if memory[len(model):8 * plan['words']] != fill * (8 * plan['words'] - len(model)):
+        problems.append(f'burst {e["name"]}: padding bytes of the last word were written')
 
     # every request is either written as the model says or untouched
     written = []
     for index, (first, beats, count) in enumerate(plan['requests']):
-        low, high = 8 * first, 8 * (first + beats)
+        low, high = 8 * first, 8 * first + count
         part = memory[low:high]
         if index == plan['fail']:
             if plan['fail_kind'] == 'parity':

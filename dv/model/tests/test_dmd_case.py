@@ -44,12 +44,11 @@ def fake_outputs(expected, out_dir, order=None):
         if plan is None:
             continue
         model = bytes.fromhex(plan['data'])
-        model += bytes(8 * plan['words'] - len(model))
         memory = bytearray([dmd_case.FILL] * (8 * plan['words'] + dmd_case.GUARD))
         total = 0
         for index in written_requests(plan):
             first, beats, count = plan['requests'][index]
-            memory[8 * first:8 * (first + beats)] = model[8 * first:8 * (first + beats)]
+            memory[8 * first:8 * first + count] = model[8 * first:8 * first + count]
             total += count
             log.append(f'b 1 {plan["out"] + 8 * first:08x} 0')
         if plan['fail'] is not None:
@@ -147,6 +146,18 @@ def test_immediate_report_behind_a_running_burst_is_found(built):
     fake_outputs(expected, out, order)
     problems = dmd_case.compare(expected, out)
     assert any('reported after the older running burst' in p for p in problems), problems
+
+
+def test_written_padding_is_found(built):
+    expected, out = built['dmd_eight_channels']
+    fake_outputs(expected, out)
+    burst = next(e for e in expected['bursts'] if e['llr'] and len(e['llr']['data']) % 16)
+    path = out / burst['llr']['file']
+    data = bytearray(bytes.fromhex(''.join(path.read_text().split())))
+    data[len(burst['llr']['data']) // 2] = 0
+    path.write_text(hex_lines(bytes(data)))
+    problems = dmd_case.compare(expected, out)
+    assert any('padding bytes' in p for p in problems), problems
 
 
 def test_write_outside_the_ranges_is_found(built):
