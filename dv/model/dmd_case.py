@@ -333,7 +333,7 @@ def _requests_needing(case, b, positions, layout, time):
     return highest
 
 
-def _predict(case, b, sets):
+def _predict(case, b):
     """Expected report options and LLR writes of one burst."""
     c = case.channels[b['ch']]
     uw_len, n, pl, pp = _burst_layout(b)
@@ -344,7 +344,7 @@ def _predict(case, b, sets):
               'ring_at': ring_time, 'data_end': b['data_end'], 'any': [], 'llr': None,
               'halted': bool(b.get('halted'))}
 
-    # descriptor read faults
+    # descriptor read faults, whose channel field may be unreliable and is not compared
     fault = b.get('desc_fault')
     if fault == 'bus':
         expect.update(kind='desc_bus', report=zero._replace(status=BUS, detail=0x20)._asdict(),
@@ -356,7 +356,8 @@ def _predict(case, b, sets):
         return expect
 
     # checks
-    enable_mask = sum(1 << ch for ch in case.channels if case.interval_of(ch, ring_time) is not None)
+    enable_mask = sum(1 << ch for ch in case.channels
+                      if case.interval_of(ch, ring_time) is not None)
     written = [slot in case.uw_slots for slot in range(4)]
     failed = descriptor.check(words, enable_mask, written)
     if failed:
@@ -381,7 +382,8 @@ def _predict(case, b, sets):
     aborted = [e for e in case.events if e['kind'] == 'abort' and e['burst'] == b['name']]
     if aborted and aborted[0].get('state') in ('queued', 'pending'):
         detail = 0 if aborted[0]['state'] == 'queued' else 1
-        expect.update(kind='abort_early', report=zero._replace(status=ABORT, detail=detail)._asdict())
+        expect.update(kind='abort_early',
+                      report=zero._replace(status=ABORT, detail=detail)._asdict())
         return expect
 
     # acquisition
@@ -424,7 +426,8 @@ def _predict(case, b, sets):
     bad = np.flatnonzero(flags)
     if len(bad):
         word = int(bad[0])
-        fail = next(k for k, r in enumerate(requests) if r.first_word <= word < r.first_word + r.beats)
+        fail = next(k for k, r in enumerate(requests)
+                    if r.first_word <= word < r.first_word + r.beats)
         expect.update(kind='llr_parity', report=filled._replace(status=PARITY, detail=2)._asdict(),
                       llr=_llr_plan(case, b, data, requests, fail, 'parity', word, fail))
         return expect
@@ -507,7 +510,7 @@ class Script:
         self.add('write', address, value & MASK32)
 
 
-def _setup(case, script, sets, first=True):
+def _setup(case, script, sets):
     axi = case.axi
     script.add('axi', axi.get('rd', 20), axi.get('wr', 20), axi.get('ar', 0), axi.get('aw', 0),
                axi.get('w', 0), axi.get('r', 0), axi.get('b', 0), axi.get('seed', case.seed))
@@ -555,7 +558,7 @@ def _build_phase(spec, out_dir, prefix, first, last):
     _buffers(case, sets)
     _apply_sample_injections(case)
 
-    expected_bursts = [_predict(case, b, sets) for b in case.bursts]
+    expected_bursts = [_predict(case, b) for b in case.bursts]
     _end_times(case, expected_bursts)
 
     # event times and their gaps
@@ -568,8 +571,8 @@ def _build_phase(spec, out_dir, prefix, first, last):
     for time, items in timed.items():
         if time == 0:
             continue
-        long_gap = any(kind == 'event' and item['kind'] == 'inject' and item['group'] in (1, 2, 3, 4)
-                       for kind, item in items)
+        long_gap = any(kind == 'event' and item['kind'] == 'inject'
+                       and item['group'] in (1, 2, 3, 4) for kind, item in items)
         gaps[time] = LONG_GAP if long_gap else GAP
     lines, starts = _stream(case, gaps)
     (out_dir / f'{prefix}samples.txt').write_text('\n'.join(lines) + '\n')
@@ -601,7 +604,8 @@ def _build_phase(spec, out_dir, prefix, first, last):
     def ring(bs):
         for b in bs:
             for k, word in enumerate(_descriptor_words(case, b)):
-                script.add('word', case.desc_base + 32 * (b['pointer'] % case.ring_size) + 4 * k, word)
+                slot = case.desc_base + 32 * (b['pointer'] % case.ring_size)
+                script.add('word', slot + 4 * k, word)
         for b in bs:
             if b.get('desc_fault') == 'parity':
                 script.write(regs.ERR_INJECT, 5)
@@ -657,8 +661,10 @@ def _build_phase(spec, out_dir, prefix, first, last):
     for line in case.spec.get('final', []):
         script.lines.append(line)
     total = spec.get('reports', sum(1 for b in case.bursts if not b.get('halted')))
-    script.add('wait_reports', total % (2 * case.ring_size), number(spec.get('report_wait', 300000)))
-    script.add('dump', f'{case.rpt_base:x}', f'{32 * case.ring_size:x}', f'{prefix}rpt_{len(snapshots)}.hex')
+    script.add('wait_reports', total % (2 * case.ring_size),
+               number(spec.get('report_wait', 300000)))
+    script.add('dump', f'{case.rpt_base:x}', f'{32 * case.ring_size:x}',
+               f'{prefix}rpt_{len(snapshots)}.hex')
     snapshots.append({'file': f'{prefix}rpt_{len(snapshots)}.hex', 'from': reported, 'to': total})
     for e in expected_bursts:
         if e['llr'] is not None:
@@ -791,7 +797,8 @@ def _check_llr(problems, e, got, out_dir):
     if memory[8 * plan['words']:] != fill * GUARD:
         problems.append(f'burst {e["name"]}: bytes written past the last LLR word')
 
-    # the written requests form a prefix, within the bounds the case allows
+    # The number of requests accepted before a stop is not fixed, so every prefix within the
+    # case's bounds is accepted.
     flags = [w for w in written if w is not None]
     done = sum(flags)
     if flags != [True] * done + [False] * (len(flags) - done):
@@ -855,6 +862,7 @@ def compare(expected, out_dir):
         if e['llr'] is not None:
             _check_llr(problems, e, got, out_dir)
 
+    # Reports of different channels may come in any order, so only these rules are checked.
     # bursts that ran on one channel report in ring order
     for ch in range(8):
         ran = [(e['pointer'], matched[e['name']][0]) for e in expected['bursts']
@@ -885,7 +893,8 @@ def compare(expected, out_dir):
             _, cycle, address, resp = line.split()
             address = int(address, 16)
             if not any(low <= address < high for low, high in expected['allowed']):
-                problems.append(f'write at {address:08x} in cycle {cycle} outside the permitted ranges')
+                problems.append(f'write at {address:08x} in cycle {cycle} '
+                                'outside the permitted ranges')
             in_error = any(low <= address < high for low, high in expected['error_ranges'])
             if int(resp) != 0 and not in_error:
                 problems.append(f'write at {address:08x} answered {resp} outside an error range')
@@ -918,7 +927,8 @@ def random_spec(options):
                      'uw_len': uw_len, 'n': n, 'pl': pl, 'pp': pp,
                      'esn0': float(rng.uniform(6, 12)), 'phase': float(rng.uniform(0, 6.28)),
                      'freq': float(rng.uniform(-0.004, 0.004)),
-                     'timing': float(rng.uniform(-0.8, 0.8) * w), 'ppm': float(rng.uniform(-100, 100)),
+                     'timing': float(rng.uniform(-0.8, 0.8) * w),
+                     'ppm': float(rng.uniform(-100, 100)),
                      'out': out}
             if rng.random() < 0.2:
                 burst['gain'] = int(rng.integers(0x2000, 0x8000))
@@ -926,7 +936,8 @@ def random_spec(options):
             symbols = trk.symbol_count(uw_len, n, pl, pp)
             symbol += 2 * (symbols + int(rng.integers(4, 40)))
             out += 128 * -(-(2 * n + 16) // 128)
-    bursts.sort(key=lambda b: b['symbol'] * 2 * next(c['r'] for c in channels if c['ch'] == b['ch']))
+    rates = {c['ch']: c['r'] for c in channels}
+    bursts.sort(key=lambda b: b['symbol'] * 2 * rates[b['ch']])
     return {'seed': options['seed'], 'channels': channels, 'bursts': bursts,
             'coef_sets': [{'rolloff': 0.25, 'droop_r': 8}, {'rolloff': 0.25}],
             'axi': {'rd': 20, 'wr': 20, 'ar': 20, 'aw': 20, 'w': 20, 'r': 20, 'b': 20}}
