@@ -136,7 +136,6 @@ def _place(case):
 def _generate(case):
     """12-bit input samples of every valid time."""
     carriers = []
-    truths = {}
     for ch, c in case.channels.items():
         carrier = channel.Carrier(nco=regs.nco_word(c.get('freq', 0.0)), r=c['r'])
         for b in case.bursts:
@@ -150,7 +149,6 @@ def _generate(case):
                 uw_len=uw_len, pilot_len=pl, pilot_period=pp if pl else 0,
                 phase=b.get('phase', 0.0), freq=b.get('freq', 0.0), ppm=b.get('ppm', 0.0),
                 bits=bits))
-            truths[b['name']] = bits
         carriers.append(carrier)
     x, _ = channel.generate(carriers, case.length, case.rng, table=case.uw_table)
     case.xi, case.xq = channel.quantize12(x, case.spec.get('backoff_db', 12.0))
@@ -936,8 +934,8 @@ def random_spec(options):
             symbols = trk.symbol_count(uw_len, n, pl, pp)
             symbol += 2 * (symbols + int(rng.integers(4, 40)))
             out += 128 * -(-(2 * n + 16) // 128)
-    rates = {c['ch']: c['r'] for c in channels}
-    bursts.sort(key=lambda b: b['symbol'] * 2 * rates[b['ch']])
+    rate_of = {c['ch']: c['r'] for c in channels}
+    bursts.sort(key=lambda b: b['symbol'] * 2 * rate_of[b['ch']])
     return {'seed': options['seed'], 'channels': channels, 'bursts': bursts,
             'coef_sets': [{'rolloff': 0.25, 'droop_r': 8}, {'rolloff': 0.25}],
             'axi': {'rd': 20, 'wr': 20, 'ar': 20, 'aw': 20, 'w': 20, 'r': 20, 'b': 20}}
