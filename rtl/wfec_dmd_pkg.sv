@@ -283,4 +283,33 @@ package wfec_dmd_pkg;
     logic err;
   } dmd_wr_resp_t;
 
+  // wfec_dmd_ddc
+  parameter int unsigned NCO_TABLE_BITS = 10;
+  parameter int unsigned NCO_QUARTER = 2 ** (NCO_TABLE_BITS - 2);
+  parameter int unsigned NCO_QUARTER_W = NCO_TABLE_BITS - 2;
+  parameter int unsigned SINE_W = 16;
+  parameter int unsigned MIX_W = 16;
+  parameter int unsigned MIX_SHIFT = 12;
+  parameter int unsigned CIC_STAGES = 4;
+  parameter int unsigned CIC_W = 48;
+  parameter int unsigned GAIN_SHIFT_W = 5;
+  parameter int unsigned GAIN_MANT_W = 11;
+  parameter int unsigned GAIN_FRAC = 10;
+  parameter int unsigned GAIN_V_W = 24;
+  parameter int unsigned DDC_QUEUE_DEPTH = CHANNELS;
+  parameter logic [LOAD_W-1:0] LOAD_ONE = LOAD_W'(1) << LOAD_FRAC;
+
+  // wfec_dmd_mf
+  parameter int unsigned MF_PAIRS = MF_TAPS / 2;
+  parameter int unsigned MF_PAIR_AW = $clog2(MF_PAIRS);
+  parameter int unsigned COEF_FRAC = 15;
+  parameter int unsigned MF_SUM_W = IQ_W + 1;
+  parameter int unsigned MF_PROD_W = MF_SUM_W + COEF_W;
+  parameter int unsigned MF_ACC_W = MF_PROD_W + $clog2(MF_COEFS);
+  parameter int unsigned MF_QUEUE_DEPTH = 5;
+
+  // wfec_dmd_sbuf
+  parameter int unsigned SBUF_LANE_W = $clog2(SBUF_GROUP);
+  parameter int unsigned SBUF_RD_LATENCY = 3;
+
 endpackage
