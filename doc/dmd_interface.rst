@@ -348,6 +348,81 @@ With ``inject_arm`` high, the next word written into any channel's buffer
 stores inverted parity in all four samples and ``inject_taken`` pulses in that
 cycle. Every later read of the word reports ``err`` on its four samples.
 
+History bound
+~~~~~~~~~~~~~
+
+A burst holds its span from arming on, and no sample is lost as long as the
+held region, from ``hold_idx`` to ``wr_idx``, stays within 512 samples. The
+region is largest when the tracker takes over after the acquisition, because
+from then on the tracker serves the channel at least as fast as samples
+arrive. It starts a symbol every 2 cycles over all channels and serves ready
+channels in round-robin order, so a channel gets at least one symbol per 16
+cycles, which is the real-time rate at ``R = 4``.
+
+The bound is proved for bursts with a 64-symbol UW and ``W <= 8``, a span of
+at most 165 samples, and every mix of ``R`` that the load rule accepts, under
+the following figures:
+
+* An acquisition takes at most 384 cycles when its reads are accepted at once.
+  Each of its reads waits at most one cycle for the tracker port, and it makes
+  at most 48, so it takes at most ``C = 432`` cycles.
+* Bursts of a channel do not overlap and carry at least 64 data symbols, so
+  the channel's acquisition requests are at least 240 samples (``480 * R``
+  cycles) apart. The acquisition load is then at most ``432 / 480 = 0.9``.
+* A request takes part in the choice 2 cycles after the span is complete, and
+  the tracker moves the hold at most 4 cycles after ``acq_done``.
+* Word granularity adds up to 7 samples and the tracker's service jitter up to
+  8 samples.
+
+The unit is non-preemptive and serves by the key deadline
+``Dkey = (512 - 2 * span) * 2 * R - 2`` cycles after the request. Take a burst
+``b`` of channel ``c`` that completes at ``f`` and the last time ``t1`` before
+``b`` starts at which the unit was idle or started a job with a later key than
+``b``. From ``t1`` to ``f`` the unit runs at most one such job and otherwise
+only jobs released after ``t1`` with keys no later than ``b``'s. With
+``L = key(b) - t1``, channel ``d`` contributes at most
+``floor((L - Dkey_d) / (480 * R_d)) + 1`` of them (none for ``L < Dkey_d``),
+so the response time of ``b`` is at most
+
+    ``C * (1 + sum over d of jobs_d(L)) - (L - Dkey_c)``
+
+for some ``L >= Dkey_c``. Because ``t1`` and ``f`` lie in one busy period of
+the unit, ``L`` is at most ``Dkey_c`` plus the longest busy period, 22,896
+cycles. The study script ``dv/model/dmd_study_history.py`` takes the largest
+value over ``L`` and over every accepted mix, for every ``R`` from 4 to 256,
+with a knapsack over the other channels' job counts. The response time is also
+never longer than the busy period. The held region at the tracker's start is
+at most ``span + 7 + ceil((response + 6) / (2 * R)) + 8`` samples.
+
+====  ===============  ============  =================  ==================
+R     response         held at       stall allowance    stall allowance
+      (cycles)         start         at start (cycles)  tracking (cycles)
+====  ===============  ============  =================  ==================
+4     2,160            451           488                3,936
+5     2,432            424           880                4,920
+8     3,888            424           1,408              7,872
+16    6,396            381           4,192              15,744
+32    11,548           361           9,664              31,488
+64    21,908           352           20,480             62,976
+128   22,896           270           61,952             125,952
+256   22,896           225           146,944            251,904
+====  ===============  ============  =================  ==================
+
+The largest held region over all ``R`` is 451 samples, at ``R = 4``.
+
+The stall allowance is the time for which the tracker may take no symbol of
+the channel (for example while the carrier unit has no space because LLR
+writes stall) before a write overruns the hold, ``(512 - held) * 2 * R``
+cycles. The first column applies right after the acquisition in the worst
+case. Once the tracker has caught up the region holds at most 20 samples, and
+the second column applies. The symbol store in front of the LLR writes adds
+its own allowance.
+
+Bursts with 32 or 48-symbol UWs have shorter spans, but their requests can come
+as little as 176 samples apart. The bound holds for them only if their
+acquisitions take correspondingly less than 432 cycles, which the script
+checks with other figures.
+
 Accesses that meet
 ~~~~~~~~~~~~~~~~~~
 
