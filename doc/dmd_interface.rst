@@ -235,7 +235,8 @@ One filter serves every channel. Each channel has a delay line of its last 32
 filter inputs, stored as 16 pairs in RAM with parity, and one staging register
 for the first sample of a pair. Every second input of a channel completes a
 pair, and each completed pair produces one output, so filter inputs ``2n`` and
-``2n + 1`` of a channel give output ``n``.
+``2n + 1`` of a channel give output ``n``. Of every four inputs counted from
+the enable, the second and the fourth produce outputs.
 
 Coefficients
 ~~~~~~~~~~~~

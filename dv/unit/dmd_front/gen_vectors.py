@@ -61,7 +61,8 @@ def input_samples(rng, cycles, amplitude):
     return xi, xq
 
 
-def make_case(rng, name, cycles, rates, valid_prob, amplitude, windows, nco_changes, injects, holds):
+def make_case(rng, name, cycles, rates, valid_prob, amplitude, windows, nco_changes, injects, holds,
+              resets=()):
     channels = len(rates)
     config = {
         "r": [4] * CHANNELS,
@@ -84,6 +85,17 @@ def make_case(rng, name, cycles, rates, valid_prob, amplitude, windows, nco_chan
     for c, spans in windows.items():
         for rise, fall in spans:
             enable[rise:fall, c] = True
+
+    # a reset ends every run and the enables held high restart after it
+    for start, length in resets:
+        for c, spans in windows.items():
+            split = []
+            for rise, fall in spans:
+                if rise < start < fall:
+                    split += [(rise, start), (start + length, fall)]
+                else:
+                    split.append((rise, fall))
+            windows[c] = split
 
     # frequency word seen in each cycle
     nco = np.tile(np.array(config["nco"], dtype=np.int64), (cycles, 1))
@@ -118,6 +130,7 @@ def make_case(rng, name, cycles, rates, valid_prob, amplitude, windows, nco_chan
         "enable": enable,
         "nco_changes": nco_changes,
         "injects": injects,
+        "resets": list(resets),
         "holds": holds,
         "expect": expect,
         "counts": counts,
@@ -142,6 +155,7 @@ def write_case(case, folder):
             f.write(f"{int(case['valid'][t])} {int(case['xi'][t]) & 0xFFF} {int(case['xq'][t]) & 0xFFF} {mask}\n")
     events = [(cycle, 0, c, word) for cycle, c, word in case["nco_changes"]]
     events += [(cycle, 1, group, 0) for cycle, group in case["injects"]]
+    events += [(cycle, 2, length, 0) for cycle, length in case["resets"]]
     with open(folder / "events.txt", "w") as f:
         for cycle, kind, a, b in sorted(events):
             f.write(f"{kind} {cycle} {a} {b}\n")
@@ -193,6 +207,9 @@ def build_cases(seed):
         valid_prob = 1.0 if k == 0 else float(rng.uniform(0.5, 1.0))
         cases.append(make_case(rng, f"mix{k}", cycles, rates, valid_prob, 2047 if k == 3 else 1200,
                                windows, changes, injects, holds))
+    # reset in mid-traffic, with the enables left high
+    cases.append(make_case(rng, "reset_mid", 30000, [4, 8, 16, 32, 64, 5], 0.9, 1500,
+                           all_on(6, 30000, stagger=7), [], [], {1: 40}, resets=[(14000, 3)]))
     return cases
 
 

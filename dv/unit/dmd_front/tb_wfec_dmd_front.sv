@@ -454,11 +454,14 @@ module tb_wfec_dmd_front;
   endtask
 
   int next_event;
+  int reset_until;
 
   task automatic apply_events(int t);
     while (next_event < event_kind.size() && event_cycle[next_event] <= t) begin
       if (event_kind[next_event] == 0) begin
         ch_nco[event_a[next_event]] <= NCO_W'(event_b[next_event]);
+      end else if (event_kind[next_event] == 2) begin
+        reset_until = t + event_a[next_event];
       end else if (event_a[next_event] == GRP_MF_CODE) begin
         mf_inject_arm <= 1'b1;
       end else begin
@@ -490,6 +493,7 @@ module tb_wfec_dmd_front;
     mf_marked = 0;
     sbuf_inject_pending = 1'b0;
     next_event = 0;
+    reset_until = -1;
     rise_pending = '0;
     for (int c = 0; c < CHANNELS; c++) begin
       epoch[c] = -1;
@@ -517,7 +521,12 @@ module tb_wfec_dmd_front;
       @(posedge i_clk);
 
       // outputs of the cycle that just ended
-      if (cycle > 0) begin
+      if (!i_rst_n) begin
+        pending.delete();
+        rise_pending = '1;
+        mf_inject_arm   <= 1'b0;
+        sbuf_inject_arm <= 1'b0;
+      end else if (cycle > 0) begin
         check_mf();
         check_writes();
         accept_reads();
@@ -536,9 +545,13 @@ module tb_wfec_dmd_front;
       // inputs of the next cycle
       if (cycle < cycles) begin
         logic [CHANNELS-1:0] mask;
+        logic in_reset;
+        apply_events(cycle);
+        in_reset = cycle < reset_until;
+        i_rst_n <= !in_reset;
         mask = CHANNELS'(stim_mask[cycle]);
         for (int c = 0; c < CHANNELS; c++) begin
-          if (mask[c] && !ch_enable[c]) begin
+          if (mask[c] && !in_reset && (!ch_enable[c] || cycle - 1 < reset_until)) begin
             epoch[c]++;
             mf_count[c] = 0;
             rise_pending[c] = wr_idx[c] != '0;
@@ -548,7 +561,6 @@ module tb_wfec_dmd_front;
         smp_valid <= stim_valid[cycle] != 0;
         smp_i <= SMP_W'(stim_i[cycle]);
         smp_q <= SMP_W'(stim_q[cycle]);
-        apply_events(cycle);
       end else begin
         smp_valid <= 1'b0;
       end
