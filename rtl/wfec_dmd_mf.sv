@@ -23,6 +23,7 @@ module wfec_dmd_mf
   localparam int unsigned QUEUE_PW = $clog2(MF_QUEUE_DEPTH);
   localparam int unsigned QUEUE_CW = $clog2(MF_QUEUE_DEPTH + 1);
   localparam int unsigned RAILS = 2;
+  localparam int unsigned HALF = MF_COEFS / 2;
 
   typedef logic signed [IQ_W-1:0] iq_t;
   typedef logic signed [MF_SUM_W-1:0] sum_t;
@@ -86,12 +87,16 @@ module wfec_dmd_mf
   logic valid_4_r;
   logic [CH_W-1:0] ch_4_r;
   logic err_4_r;
-  prod_t prod_4_r[RAILS][MF_COEFS];
+  prod_t prod_4_r[RAILS][HALF];
   logic valid_5_r;
   logic [CH_W-1:0] ch_5_r;
   logic err_5_r;
-  acc_t acc_5_r[RAILS];
+  acc_t partial_5_r[RAILS];
   logic valid_6_r;
+  logic [CH_W-1:0] ch_6_r;
+  logic err_6_r;
+  acc_t acc_6_r[RAILS];
+  logic valid_7_r;
   dmd_mf_smp_t out_r;
 
   function automatic logic [QUEUE_PW-1:0] bump(input logic [QUEUE_PW-1:0] pointer);
@@ -299,54 +304,77 @@ module wfec_dmd_mf
       valid_4_r <= 1'b0;
       valid_5_r <= 1'b0;
       valid_6_r <= 1'b0;
+      valid_7_r <= 1'b0;
     end else begin
       valid_3_r <= valid_2_r && i_ch_enable[ch_2_r];
       valid_4_r <= valid_3_r && i_ch_enable[ch_3_r];
       valid_5_r <= valid_4_r && i_ch_enable[ch_4_r];
       valid_6_r <= valid_5_r && i_ch_enable[ch_5_r];
+      valid_7_r <= valid_6_r && i_ch_enable[ch_6_r];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    ch_3_r  <= ch_2_r;
-    err_3_r <= |window_err;
-    sum_3_r <= sum_nxt;
-    for (int k = 0; k < MF_COEFS; k++) begin
-      coef_3_r[k] <= coef_t'(i_coef[i_ch_cset[ch_2_r]][k]);
+    if (valid_2_r) begin
+      ch_3_r  <= ch_2_r;
+      err_3_r <= |window_err;
+      sum_3_r <= sum_nxt;
+      for (int k = 0; k < MF_COEFS; k++) begin
+        coef_3_r[k] <= coef_t'(i_coef[i_ch_cset[ch_2_r]][k]);
+      end
     end
   end
 
+  // one set of multipliers over two cycles, the outer half first; outputs come at most every
+  // second cycle, so the sums stay in place for both halves
   always_ff @(posedge i_clk) begin
     ch_4_r  <= ch_3_r;
     err_4_r <= err_3_r;
-    for (int rail = 0; rail < RAILS; rail++) begin
-      for (int k = 0; k < MF_COEFS; k++) begin
-        prod_4_r[rail][k] <= sum_3_r[rail][k] * coef_3_r[k];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     ch_5_r  <= ch_4_r;
     err_5_r <= err_4_r;
     for (int rail = 0; rail < RAILS; rail++) begin
-      acc_t total;
-      total = '0;
-      for (int k = 0; k < MF_COEFS; k++) begin
-        total = total + acc_t'(prod_4_r[rail][k]);
+      for (int k = 0; k < HALF; k++) begin
+        if (valid_4_r) begin
+          prod_4_r[rail][k] <= sum_3_r[rail][HALF+k] * coef_3_r[HALF+k];
+        end else begin
+          prod_4_r[rail][k] <= sum_3_r[rail][k] * coef_3_r[k];
+        end
       end
-      acc_5_r[rail] <= total;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    out_r.ch  <= ch_5_r;
-    out_r.i   <= round_out(acc_5_r[0]);
-    out_r.q   <= round_out(acc_5_r[1]);
-    out_r.err <= err_5_r;
+    for (int rail = 0; rail < RAILS; rail++) begin
+      acc_t total;
+      total = '0;
+      for (int k = 0; k < HALF; k++) begin
+        total = total + acc_t'(prod_4_r[rail][k]);
+      end
+      partial_5_r[rail] <= total;
+    end
   end
 
-  assign o_mf_valid = valid_6_r;
+  always_ff @(posedge i_clk) begin
+    ch_6_r  <= ch_5_r;
+    err_6_r <= err_5_r;
+    for (int rail = 0; rail < RAILS; rail++) begin
+      acc_t total;
+      total = partial_5_r[rail];
+      for (int k = 0; k < HALF; k++) begin
+        total = total + acc_t'(prod_4_r[rail][k]);
+      end
+      acc_6_r[rail] <= total;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_r.ch  <= ch_6_r;
+    out_r.i   <= round_out(acc_6_r[0]);
+    out_r.q   <= round_out(acc_6_r[1]);
+    out_r.err <= err_6_r;
+  end
+
+  assign o_mf_valid = valid_7_r;
   assign o_mf_smp   = out_r;
 
 `ifndef SYNTHESIS
@@ -355,6 +383,8 @@ module wfec_dmd_mf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mf_valid |=> !o_mf_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= MF_QUEUE_DEPTH);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_we));
+  // the two halves of one output never overlap the next
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(valid_3_r && valid_4_r));
 `endif
 
 endmodule
