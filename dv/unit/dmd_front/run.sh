@@ -13,6 +13,7 @@ if [[ -n "${WFEC_COVERAGE:-}" ]]; then
   flags=(--coverage-line --coverage-user)
 fi
 mkdir -p "${build}"
+rm -f "${build}"/*.dat
 cd "${root}"
 
 python3 dv/unit/dmd_front/gen_vectors.py --seed "${seed}" --out "${build}"
