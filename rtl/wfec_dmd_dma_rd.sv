@@ -49,7 +49,7 @@ module wfec_dmd_dma_rd
   localparam logic [3:0] CACHE_MOD = 4'b0010;
   localparam logic [2:0] PROT_NS = 3'b010;
 
-  logic ready_arm_r, ready_r;
+  logic ready_r;
   logic ar_valid_r, ar_valid_nxt;
   logic [AXI_AW-1:0] ar_addr_r, ar_addr_nxt;
   logic [OUT_W-1:0] out_r, out_nxt;
@@ -85,14 +85,12 @@ module wfec_dmd_dma_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_arm_r <= 1'b0;
       ready_r <= 1'b0;
       ar_valid_r <= 1'b0;
       ar_addr_r <= '0;
       out_r <= '0;
     end else begin
-      ready_arm_r <= 1'b1;
-      ready_r <= ready_arm_r;
+      ready_r <= 1'b1;
       ar_valid_r <= ar_valid_nxt;
       ar_addr_r <= ar_addr_nxt;
       out_r <= out_nxt;

@@ -73,7 +73,7 @@ module wfec_dmd_dma_wr
     logic last;
   } burst_t;
 
-  logic ready_arm_r, ready_r;
+  logic ready_r;
   logic cur_valid_r, cur_valid_nxt;
   logic cur_report_r, cur_report_nxt;
   logic [AXI_AW-1:0] cur_addr_r, cur_addr_nxt;
@@ -297,7 +297,6 @@ module wfec_dmd_dma_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_arm_r <= 1'b0;
       ready_r <= 1'b0;
       cur_valid_r <= 1'b0;
       cur_report_r <= 1'b0;
@@ -315,8 +314,7 @@ module wfec_dmd_dma_wr
       bad_r <= 1'b0;
       resp_err_r <= 1'b0;
     end else begin
-      ready_arm_r <= 1'b1;
-      ready_r <= ready_arm_r;
+      ready_r <= 1'b1;
       cur_valid_r <= cur_valid_nxt;
       cur_report_r <= cur_report_nxt;
       cur_addr_r <= cur_addr_nxt;
