@@ -125,7 +125,10 @@ def run_burst(settings, stream, d, placed):
         return acq, None, None
     kp, ki = regs.loop_gain_fields(settings.loop_gain)
     count = symbol_count(d.uw_symbols, d.n, d.pl, d.pp)
-    symbols = track(yi, yq, acq.start, acq.frac, kp, ki, count)
+    try:
+        symbols = track(yi, yq, acq.start, acq.frac, kp, ki, count)
+    except IndexError as error:
+        raise ValueError('input stream ends before the burst does') from error
     data = carrier(symbols.i, symbols.q, uw_bits, d.n, d.pl, d.pp)
     return acq, symbols, data
 
@@ -248,7 +251,7 @@ def _force_stop(expected, forced, reqs, writes):
         free = ()
 
     expected.report = expected.report._replace(status=status, detail=detail, rate=0,
-                                               llr_bytes=0)
+                                               llr_bytes=min(allowed))
     expected.free_fields = ('llr_bytes',) + free
     expected.llr_bytes_allowed = tuple(sorted(allowed))
     first = 0 if failed is None else failed
