@@ -121,3 +121,20 @@ def test_buffer_rules():
     assert sbuf.late_at_arm(613, 100)
     assert not sbuf.late_at_arm(612, 100)
     assert sbuf.formed_after(0, 4) == 7
+
+
+def test_lane_times_and_streams():
+    from wfec_dmd_model import block, regs
+    assert list(fe.lane_times(100, 4, 3)) == [103, 107, 111]
+    settings = block.Settings(ch_enable=0b101)
+    settings.channels[0] = block.ChannelSettings(r=4, gain=regs.gain_value(8, 1024))
+    settings.channels[2] = block.ChannelSettings(r=6, gain=regs.gain_value(10, 1024),
+                                                 nco=np.full(600, 12345), enable_time=7)
+    xi = np.random.default_rng(7).integers(-2048, 2048, 600)
+    lanes = block.lane_streams(settings, xi, -xi)
+    assert sorted(lanes) == [0, 2]
+    assert len(lanes[2][0]) == (600 - 7) // 6 and lanes[2][2][0] == 12
+    i, q = fe.front_end(xi[7:], -xi[7:], 12345, 6, regs.gain_value(10, 1024))
+    assert np.array_equal(lanes[2][0], i) and np.array_equal(lanes[2][1], q)
+    streams = block.channel_streams(settings, xi, -xi)
+    assert np.array_equal(streams[2][0], mf.matched_filter(i, np.zeros(16)))

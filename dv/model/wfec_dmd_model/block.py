@@ -7,7 +7,7 @@ from . import regs
 from .acq import acquire
 from .car import carrier
 from .demap import demap, request_bytes
-from .frontend import front_end
+from .frontend import front_end, lane_times
 from .mfilter import filter_channel
 from .report import Report, ring_slot
 from .sbuf import SBUF_DEPTH
@@ -93,21 +93,25 @@ class Memory:
         return bytes(self.data.get(addr + i, 0) for i in range(count))
 
 
-def channel_streams(settings, xi, xq):
-    """Buffer samples (i, q) of every enabled channel from the input stream."""
-    sets = regs.coef_sets(settings.coef_words)
-    streams = {}
+def lane_streams(settings, xi, xq):
+    """Lane outputs (i, q, times) at 4 samples per symbol of every enabled channel."""
+    lanes = {}
     for c in range(CHANNELS):
         if not (settings.ch_enable >> c) & 1:
             continue
         ch = settings.channels[c]
         first = ch.enable_time
-        nco = ch.nco
-        if np.ndim(nco):
-            nco = np.asarray(nco)[first:]
+        nco = np.asarray(ch.nco)[first:] if np.ndim(ch.nco) else ch.nco
         lane_i, lane_q = front_end(xi[first:], xq[first:], nco, ch.r, ch.gain)
-        streams[c] = filter_channel(lane_i, lane_q, sets[ch.cset])
-    return streams
+        lanes[c] = (lane_i, lane_q, lane_times(first, ch.r, len(lane_i)))
+    return lanes
+
+
+def channel_streams(settings, xi, xq):
+    """Buffer samples (i, q) of every enabled channel from the input stream."""
+    sets = regs.coef_sets(settings.coef_words)
+    return {c: filter_channel(i, q, sets[settings.channels[c].cset])
+            for c, (i, q, _) in lane_streams(settings, xi, xq).items()}
 
 
 def _need(stream, last, index):

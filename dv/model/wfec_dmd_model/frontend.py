@@ -96,3 +96,8 @@ def cic_output_input(j, r):
     """Index m of the input sample after which CIC output j is formed."""
     return j * r + r - 1
 
+
+def lane_times(enable_time, r, count):
+    """Time-base value of the input sample after which each of count lane outputs is formed."""
+    return enable_time + np.arange(count, dtype=np.int64) * r + r - 1
+
