@@ -118,8 +118,11 @@ def test_buffer_rules():
     assert sbuf.overrun(1000, 491)
     assert sbuf.overrun(4, 0xFFFF_FE00)
     assert not sbuf.overrun(4, 0xFFFF_FE08)
-    assert sbuf.late_at_arm(613, 100)
-    assert not sbuf.late_at_arm(612, 100)
+    assert sbuf.late_at_arm(612, 100)
+    assert not sbuf.late_at_arm(608, 100)
+    assert not sbuf.late_at_arm(608, 103)
+    assert sbuf.late_at_arm(612, 103)
+    assert not sbuf.late_at_arm(4, 0xFFFF_FE08)
     assert sbuf.formed_after(0, 4) == 7
 
 

@@ -10,7 +10,7 @@ from .demap import demap, request_bytes
 from .frontend import front_end, lane_times
 from .mfilter import filter_channel
 from .report import Report, ring_slot
-from .sbuf import SBUF_DEPTH
+from .sbuf import late_at_arm
 from .sizes import (CHANNELS, DESC_BYTES, ST_ABORT, ST_BUS, ST_ILLEGAL, ST_LATE,
                     ST_NO_UW, ST_OK, ST_OVERRUN, ST_PARITY, ST_WATCHDOG)
 from .trk import symbol_count, track
@@ -204,7 +204,8 @@ def run(settings, memory, xi, xq, desc_head, desc_tail, outcomes=None, now=None)
 
         # arm
         previous = released.get(d.channel)
-        certain_late = previous is not None and previous - placed.span_start > SBUF_DEPTH
+        earliest = max(previous or 0, -(-placed.span_start // 4) * 4)
+        certain_late = previous is not None and late_at_arm(earliest, placed.span_start)
         if certain_late or (forced and forced.kind == LATE_ARM):
             done(status=ST_LATE)
             continue

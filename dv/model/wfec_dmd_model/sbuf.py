@@ -43,5 +43,5 @@ def overrun(word_start, hold_idx):
 
 
 def late_at_arm(wr_idx, span_start):
-    """True when the span start has left the history when the burst is taken up."""
-    return signed32(wr_idx - span_start) > SBUF_DEPTH
+    """True when the word of the span start is one write from leaving, or gone, at take-up."""
+    return signed32(wr_idx - (span_start & ~(SBUF_GROUP - 1))) > SBUF_DEPTH - SBUF_GROUP
