@@ -197,3 +197,13 @@ def test_demap_bytes_and_requests():
     reqs = demap.requests(0x3000_0000, 2487, 1)
     assert [r.beats for r in reqs] == [16] * 38 + [14]
     assert reqs[-1].pad_bytes == 2 and not flags.any()
+
+
+def test_service_order_and_reads():
+    assert acq.earliest({0: 500, 3: 400, 5: 400}) == 3
+    assert acq.earliest({2: 0xFFFF_FFF0, 1: 0x10}) == 2
+    assert acq.earliest({4: 7}) == 4
+    assert trk.symbol_reads(10) == [8, 12]
+    assert trk.symbol_reads(13) == [8, 12]
+    assert trk.symbol_reads(1) == [0xFFFF_FFFC, 0]
+    assert trk.hold_after(5 << 24) == 3

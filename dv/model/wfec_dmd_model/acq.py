@@ -167,3 +167,16 @@ def words_read(nominal, w, length):
     first = 4 * (s0 // 4)
     last = 4 * ((s0 + 4 * w + 2 * length) // 4)
     return [i & 0xFFFF_FFFF for i in range(first, last + 1, 4)]
+
+
+def earliest(deadlines):
+    """Channel taken next from {channel: deadline}, earliest by signed 32-bit difference."""
+    best = None
+    for channel in sorted(deadlines):
+        if best is None:
+            best = channel
+            continue
+        difference = (deadlines[channel] - deadlines[best]) & 0xFFFF_FFFF
+        if difference >> 31:
+            best = channel
+    return best

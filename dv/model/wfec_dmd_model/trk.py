@@ -95,3 +95,9 @@ def track(xi, xq, start, frac, kp, ki, count, err=None):
 def hold_after(position):
     """hold_idx after a loop update: sample m - 2 of the next position."""
     return ((position >> FRAC_W) - 2) & 0xFFFF_FFFF
+
+
+def symbol_reads(m):
+    """Word requests (first sample indices) of the symbol whose on-time sample is m."""
+    first = (m - 2) & ~3 & 0xFFFF_FFFF
+    return [first, (first + 4) & 0xFFFF_FFFF]
