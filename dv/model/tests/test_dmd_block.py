@@ -183,3 +183,26 @@ def test_forced_outcomes():
                        {a: block.Outcome(block.LLR_PARITY, request=3)})[0]
     assert parity.report.status == ST_PARITY and parity.report.detail == 2
     assert parity.llr_bytes_allowed == (384,)
+
+
+def test_sample_parity_errors():
+    settings, memory, xi, xq, _, count = build()
+    flags = np.zeros(2000, dtype=np.int64)
+    flags[300] = 1
+    result = block.run(settings, memory, xi, xq, HEAD, HEAD + 1, sample_err={0: flags})[0]
+    assert result.report.status == ST_PARITY and result.report.detail == 1
+    assert result.report.metric > 0 and result.report.llr_bytes == 0 and not result.writes
+
+    # a data sample far from the pilot blocks marks one beat of request 1
+    flags[:] = 0
+    flags[566] = 1
+    clean = block.run(settings, memory, xi, xq, HEAD, HEAD + 1)[0]
+    result = block.run(settings, memory, xi, xq, HEAD, HEAD + 1, sample_err={0: flags})[0]
+    assert result.report.status == ST_PARITY and result.report.detail == 2
+    assert result.llr_bytes_allowed == (128, 256, 272)
+    assert result.writes[0][0] == clean.writes[0][0]
+    assert np.array_equal(result.writes[0][1], clean.writes[0][1])
+    addr, data = result.writes[1]
+    assert addr == clean.writes[1][0] and 0 < len(data) < 128 and len(data) % 8 == 0
+    assert np.array_equal(data, clean.writes[1][1][:len(data)])
+    assert len(result.optional_writes) == 2

@@ -120,20 +120,20 @@ def _need(stream, last, index):
                          f'buffer sample {last}')
 
 
-def run_burst(settings, stream, d, placed):
+def run_burst(settings, stream, d, placed, err=None):
     """Acquisition, tracking, carrier and LLRs of one converted burst."""
     uw_bits = regs.uw_bits(settings.uw_words, d.uw_index, d.uw_symbols)
     yi, yq = stream
-    acq = acquire(yi, yq, placed.nominal, d.w, uw_bits, settings.threshold & 0xFFFF)
-    if not acq.found:
+    acq = acquire(yi, yq, placed.nominal, d.w, uw_bits, settings.threshold & 0xFFFF, err)
+    if not acq.found or acq.err:
         return acq, None, None
     kp, ki = regs.loop_gain_fields(settings.loop_gain)
     count = symbol_count(d.uw_symbols, d.n, d.pl, d.pp)
     try:
-        symbols = track(yi, yq, acq.start, acq.frac, kp, ki, count)
+        symbols = track(yi, yq, acq.start, acq.frac, kp, ki, count, err)
     except IndexError as error:
         raise ValueError('input stream ends before the burst does') from error
-    data = carrier(symbols.i, symbols.q, uw_bits, d.n, d.pl, d.pp)
+    data = carrier(symbols.i, symbols.q, uw_bits, d.n, d.pl, d.pp, symbols.err)
     return acq, symbols, data
 
 
@@ -156,10 +156,12 @@ def release_index(expected, placed, d):
     return -(-last // 4) * 4
 
 
-def run(settings, memory, xi, xq, desc_head, desc_tail, outcomes=None, now=None):
+def run(settings, memory, xi, xq, desc_head, desc_tail, outcomes=None, now=None,
+        sample_err=None):
     """Expected report and LLR writes of every descriptor from DESC_HEAD to DESC_TAIL."""
     outcomes = outcomes or {}
     now = now or {}
+    sample_err = sample_err or {}
     streams = channel_streams(settings, np.asarray(xi), np.asarray(xq))
     size = 1 << settings.ring_log2
     released = {}
@@ -212,23 +214,34 @@ def run(settings, memory, xi, xq, desc_head, desc_tail, outcomes=None, now=None)
 
         stream = streams[d.channel]
         _need(stream, placed.span_end, index)
-        acq, symbols, data = run_burst(settings, stream, d, placed)
+        acq, symbols, data = run_burst(settings, stream, d, placed,
+                                       sample_err.get(d.channel))
         fields = acq_fields(acq, d)
-        if acq.found:
+        if symbols is not None:
             _need(stream, int(symbols.positions[-1]) + 2, index)
 
-        if not acq.found:
+        if acq.err:
+            expected = done(True, status=ST_PARITY, detail=1, **fields)
+        elif not acq.found:
             expected = done(True, status=ST_NO_UW, **fields)
         else:
             gain = fields['gain']
-            llr, _, reqs, _ = demap(data.i, data.q, gain, d.output, d.channel)
+            llr, _, reqs, flags = demap(data.i, data.q, gain, d.output, d.channel, data.err)
             writes = [(r.addr, llr[8 * r.first_word:8 * r.first_word + request_bytes(r)])
                       for r in reqs]
             expected = done(True, status=ST_OK, rate=symbols.rate,
                             llr_bytes=2 * d.n, **fields)
             expected.writes = writes
             expected.symbols = symbols
-            if forced and forced.kind in (STOPPED, LLR_BUS, LLR_PARITY):
+            bad = np.flatnonzero(flags)
+            if len(bad) and not (forced and forced.kind in (STOPPED, LLR_BUS)):
+                failed = max(k for k, r in enumerate(reqs) if r.first_word <= bad[0])
+                forced = Outcome(LLR_PARITY, request=failed)
+                _force_stop(expected, forced, reqs, writes)
+                word = int(bad[0]) - reqs[failed].first_word
+                expected.writes.append((reqs[failed].addr, writes[failed][1][:8 * word]))
+                expected.optional_writes = writes[failed + 1:]
+            elif forced and forced.kind in (STOPPED, LLR_BUS, LLR_PARITY):
                 _force_stop(expected, forced, reqs, writes)
         expected.acq = acq
         released[d.channel] = release_index(expected, placed, d)
