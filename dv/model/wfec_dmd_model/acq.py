@@ -34,10 +34,12 @@ def rnd(x, k):
 
 
 def nbits(v):
+    """Bits of the binary form of v >= 0, zero for zero."""
     return int(v).bit_length()
 
 
 def wrap(value, bits):
+    """Two's complement wrap to the given width."""
     half = 1 << (bits - 1)
     return ((value + half) % (1 << bits)) - half
 

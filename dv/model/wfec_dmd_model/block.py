@@ -285,10 +285,7 @@ def apply_writes(memory, results):
 
 
 def check_reports(results, ring_words, first_pointer, ring_log2):
-    """Compare reports read from the ring, in ring order, with the expected set.
-
-    Returns a list of mismatch descriptions; empty when every rule holds.
-    """
+    """Mismatches between reports read from the ring (in ring order) and the expected set."""
     from .report import unpack
 
     problems = []

@@ -33,14 +33,17 @@ class CarrierResult(NamedTuple):
 
 
 def rnd(x, k):
+    """Round half up of x / 2**k."""
     return (x + (1 << (k - 1))) >> k if k > 0 else x
 
 
 def wrap(x, n):
+    """Map x into [-2**(n-1), 2**(n-1))."""
     return ((x + (1 << (n - 1))) % (1 << n)) - (1 << (n - 1))
 
 
 def sat16(x):
+    """Clamp to [-32768, 32767]."""
     return max(-32768, min(32767, x))
 
 
@@ -105,6 +108,7 @@ def uw_estimate(zi, zq, uw_bits):
 
 
 def fit_gains(n):
+    """Fit gains AL(n) and BE(n) of the pilot line."""
     alpha = (2**17 * (2 * n - 1) + n * (n + 1)) // (2 * n * (n + 1))
     beta = (6 * 2**16 + n * (n + 1)) // (2 * n * (n + 1))
     return alpha, beta

@@ -112,6 +112,7 @@ def check(words, ch_enable, uw_written):
 
 
 def signed32(value):
+    """A 32-bit value read as signed."""
     value &= 0xFFFF_FFFF
     return value - (1 << 32) if value >> 31 else value
 

@@ -7,6 +7,7 @@ MASK = 0xFFFF_FFFF
 
 
 def signed32(value):
+    """A 32-bit value read as signed."""
     value &= MASK
     return value - (1 << 32) if value >> 31 else value
 

@@ -32,10 +32,12 @@ class TrackResult(NamedTuple):
 
 
 def rnd(e, s):
+    """Loop rounding: e for s = 0, else round half up of e / 2**s."""
     return e if s == 0 else (e + (1 << (s - 1))) >> s
 
 
 def sat(value, bits):
+    """Clamp to the signed range of the given width."""
     high = (1 << (bits - 1)) - 1
     return max(-high - 1, min(high, value))
 
