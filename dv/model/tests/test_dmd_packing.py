@@ -172,3 +172,64 @@ def test_load_rule():
     assert regs.enable_refused(0x3F, [6] * 8)
     assert regs.enable_refused(0x1F, [5] * 8)
     assert not regs.enable_refused(0x0F, [5] * 8)
+
+
+def test_register_file_rules():
+    from wfec_dmd_model.regfile import RegisterFile
+    rf = RegisterFile()
+    assert rf.read(regs.ID) == (0x5744_0100, 0)
+    assert rf.read(regs.RING_SIZE) == (8, 0)
+    assert rf.read(regs.channel_register(3, regs.CH_R)) == (4, 0)
+    for address in (0x00C, 0x04C, 0x070, 0x180, 0x280, 0x340):
+        assert rf.read(address) == (0, 1) and rf.write(address, 1) == 1
+    assert rf.write(regs.ID, 0) == 1 and rf.write(regs.DESC_HEAD, 1) == 1
+    assert rf.write(regs.THRESHOLD, 0x1234_0800, strobes=0x3) == 1
+    assert rf.write(regs.THRESHOLD, 0x1234_0800) == 0
+    assert rf.read(regs.THRESHOLD) == (0x0800, 0)
+    assert rf.write(regs.ERR_INJECT, 7) == 1 and rf.write(regs.ERR_INJECT, 6) == 0
+
+    # rings
+    assert rf.write(regs.RING_SIZE, 0) == 1 and rf.write(regs.RING_SIZE, 9) == 1
+    assert rf.write(regs.RING_SIZE, 3) == 0 and rf.read(regs.RING_SIZE) == (3, 0)
+    assert rf.write(regs.DESC_BASE, 0x1000_003F) == 0
+    assert rf.read(regs.DESC_BASE) == (0x1000_0020, 0)
+    assert rf.write(regs.DESC_TAIL, 9) == 1 and rf.write(regs.DESC_TAIL, 8) == 0
+    assert rf.write(regs.DESC_TAIL, 0x1F) == 1
+    rf.write(regs.CTRL, 1)
+    assert rf.write(regs.RPT_BASE, 0x2000_0000) == 1
+    rf.write(regs.CTRL, 0)
+    rf.busy = True
+    assert rf.write(regs.RING_SIZE, 4) == 1
+    rf.busy = False
+    rf.rpt_tail = 5
+    assert rf.write(regs.RPT_HEAD, 12) == 1 and rf.write(regs.RPT_HEAD, 13) == 0
+    assert rf.read(regs.IRQ_STATUS) == (1, 0)
+
+    # channels, load rule and tables
+    assert rf.write(regs.channel_register(0, regs.CH_R), 3) == 1
+    assert rf.write(regs.channel_register(0, regs.CH_R), 257) == 1
+    for c in range(5):
+        assert rf.write(regs.channel_register(c, regs.CH_R), 4) == 0
+    assert rf.write(regs.CH_ENABLE, 0x1F) == 1 and rf.read(regs.IRQ_STATUS) == (1 | 8, 0)
+    assert rf.read(regs.CH_ENABLE) == (0, 0)
+    assert rf.write(regs.IRQ_STATUS, 8) == 0 and rf.read(regs.IRQ_STATUS) == (1, 0)
+    rf.write(regs.channel_register(1, regs.CH_CSET), 2)
+    assert rf.write(regs.CH_ENABLE, 0x0F) == 0
+    assert rf.write(regs.channel_register(1, regs.CH_GAIN), 5) == 1
+    assert rf.write(regs.channel_register(1, regs.CH_NCO), 5) == 0
+    assert rf.write(regs.COEF_BASE + 4 * 17, 1) == 1
+    assert rf.write(regs.COEF_BASE + 4 * 8, 1) == 0
+    assert rf.write(regs.TIME_LO, 5) == 1
+
+    rf.uw_in_use = {1}
+    assert rf.write(regs.UW_BASE + 4 * 5, 1) == 1
+    for word in range(4):
+        assert rf.write(regs.UW_BASE + 4 * word, word) == 0
+    assert rf.uw_written() == [True, False, False, False]
+
+    rf.write(regs.CH_ENABLE, 0)
+    rf.write(regs.TIME_HI, 0x1_ABCD)
+    rf.write(regs.TIME_LO, 0x1234_5678)
+    assert rf.read(regs.TIME_HI) == (0, 0)
+    assert rf.read(regs.TIME_LO) == (0x1234_5678, 0)
+    assert rf.read(regs.TIME_HI) == (0xABCD, 0)
