@@ -207,3 +207,14 @@ def test_service_order_and_reads():
     assert trk.symbol_reads(13) == [8, 12]
     assert trk.symbol_reads(1) == [0xFFFF_FFFC, 0]
     assert trk.hold_after(5 << 24) == 3
+
+
+def test_track_burst_from_result():
+    rng = np.random.default_rng(17)
+    yi = rng.integers(-9000, 9000, 600)
+    yq = rng.integers(-9000, 9000, 600)
+    result = acq.AcqResult(found=1, start=20, frac=-5)
+    direct = trk.track(yi, yq, 20, -5, 7, 16, 64 + 100 + 4)
+    wrapped = trk.track_burst(yi, yq, result._replace(frac=59), 0x1007, 64, 100, 4, 64)
+    assert np.array_equal(direct.i, wrapped.i) and direct.rate == wrapped.rate
+    assert np.array_equal(direct.q, trk.track_burst(yi, yq, result, 0x1007, 64, 100, 4, 64).q)

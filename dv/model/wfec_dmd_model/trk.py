@@ -103,3 +103,10 @@ def symbol_reads(m):
     """Word requests (first sample indices) of the symbol whose on-time sample is m."""
     first = (m - 2) & ~3 & 0xFFFF_FFFF
     return [first, (first + 4) & 0xFFFF_FFFF]
+
+
+def track_burst(xi, xq, result, loop_gain, uw_length, ndata, pl, pp, err=None):
+    """Symbols of a burst from an acquisition result and the LOOP_GAIN value."""
+    frac = result.frac - 64 if result.frac >= 32 else result.frac
+    count = symbol_count(uw_length, ndata, pl, pp)
+    return track(xi, xq, result.start, frac, loop_gain & 63, (loop_gain >> 8) & 63, count, err)
