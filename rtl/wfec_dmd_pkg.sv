@@ -283,4 +283,66 @@ package wfec_dmd_pkg;
     logic err;
   } dmd_wr_resp_t;
 
+  // wfec_dmd_car and wfec_dmd_demap
+  parameter int unsigned CAR_SUM_W = 22;
+  parameter int unsigned CAR_TERM_W = 18;
+  parameter int unsigned CAR_ANG_W = 16;
+  parameter int unsigned CAR_PH_W = 20;
+  parameter int unsigned CAR_WB_W = 32;
+  parameter int unsigned CAR_FREQ_W = 26;
+  parameter int unsigned CAR_ACC_W = 28;
+  parameter int unsigned CAR_POS_W = 17;
+  parameter int unsigned CAR_BLK_W = 10;
+  parameter int unsigned CAR_N_CAP = 32;
+  parameter int unsigned CAR_PAIR_W = 46;
+  parameter int unsigned CAR_RS_W = 20;
+  parameter int unsigned CAR_TAB_W = 10;
+  parameter int unsigned CAR_TRIG_W = 16;
+  parameter int unsigned CAR_QUEUE = 2;
+  parameter int unsigned CAR_SEG = 16;
+  parameter int unsigned OUT_WORDS = 32;
+  parameter int unsigned OUT_SLOT_W = $clog2(OUT_WORDS);
+  parameter int unsigned OUT_REQS = 16;
+
+  typedef enum logic [1:0] {
+    CAR_UW    = 2'd0,
+    CAR_DATA  = 2'd1,
+    CAR_PILOT = 2'd2
+  } car_kind_e;
+
+  // burst figures as the carrier unit latches them
+  typedef struct packed {
+    logic [UW_IDX_W-1:0] uw_idx;
+    logic [UW_LEN_W-1:0] uw_len;
+    logic [PL_W-1:0] pl;
+    logic [PP_W-1:0] pp;
+    logic [PP_W:0] spacing;
+    logic [NDATA_W-1:0] ndata;
+    logic [1:0] ahead;
+    logic no_pilots;
+  } car_par_t;
+
+  // one phase point for the fit
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    logic epoch;
+    logic pilot;
+    logic [1:0] seg;
+    logic seg_last;
+    logic [CAR_BLK_W-1:0] blk;
+    logic blk_last;
+    logic signed [CAR_SUM_W-1:0] re;
+    logic signed [CAR_SUM_W-1:0] im;
+    logic err;
+  } car_point_t;
+
+  // derotation state of one or more data groups
+  typedef struct packed {
+    logic [CAR_PH_W-1:0] th;
+    logic signed [CAR_FREQ_W-1:0] freq;
+    logic [CAR_POS_W-1:0] centre;
+    logic err;
+    logic final_state;
+  } car_state_t;
+
 endpackage

@@ -1,0 +1,356 @@
+module wfec_dmd_car_out
+  import wfec_dmd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic                      i_state_valid,
+    input  logic       [    CH_W-1:0] i_state_ch,
+    input  car_state_t                i_state,
+    output logic       [CHANNELS-1:0] o_state_ready,
+
+    input car_par_t [CHANNELS-1:0] i_par,
+    input logic [CHANNELS-1:0] i_stop,
+    input logic [CHANNELS-1:0] i_written,
+    output logic [CHANNELS-1:0] o_release,
+    output logic [CHANNELS-1:0] o_done,
+
+    output logic                      o_store_re,
+    output logic [CH_W+SSTORE_AW-1:0] o_store_raddr,
+    input  logic [         2*SYM_W:0] i_store_rdata,
+    input  logic                      i_store_rerr,
+
+    output logic      o_car_valid,
+    output dmd_dsym_t o_car_sym,
+    input  logic      i_demap_space
+);
+
+  localparam int unsigned QCNT_W = $clog2(CAR_QUEUE + 1);
+  localparam int unsigned AVAIL_W = SSTORE_AW + 1;
+  localparam int unsigned PROD_W = SYM_W + CAR_TRIG_W;
+
+  // per-channel state queue and group walk
+  car_state_t [CAR_QUEUE-1:0] queue_r[CHANNELS];
+  car_state_t [CAR_QUEUE-1:0] queue_nxt[CHANNELS];
+  logic [QCNT_W-1:0] qcnt_r[CHANNELS];
+  logic [QCNT_W-1:0] qcnt_nxt[CHANNELS];
+  logic [CHANNELS-1:0] run_r, run_nxt;
+  logic [CHANNELS-1:0] ready_r, ready_nxt;
+  logic [CAR_ACC_W-1:0] ph_r[CHANNELS];
+  logic [CAR_ACC_W-1:0] ph_nxt[CHANNELS];
+  logic [CAR_FREQ_W-1:0] freq_r[CHANNELS];
+  logic [CAR_FREQ_W-1:0] freq_nxt[CHANNELS];
+  logic [CHANNELS-1:0] serr_r, serr_nxt;
+  logic [PP_W-1:0] idx_r[CHANNELS];
+  logic [PP_W-1:0] idx_nxt[CHANNELS];
+  logic [NDATA_W-1:0] left_r[CHANNELS];
+  logic [NDATA_W-1:0] left_nxt[CHANNELS];
+  logic [NSYM_W:0] tgrp_r[CHANNELS];
+  logic [NSYM_W:0] tgrp_nxt[CHANNELS];
+  logic [AVAIL_W-1:0] avail_r[CHANNELS];
+  logic [AVAIL_W-1:0] avail_nxt[CHANNELS];
+  logic [SSTORE_AW-1:0] rptr_r[CHANNELS];
+  logic [SSTORE_AW-1:0] rptr_nxt[CHANNELS];
+  logic [CH_W-1:0] rr_r, rr_nxt;
+
+  // group phase preparation
+  logic p_valid_r, p_valid_nxt;
+  logic [CH_W-1:0] p_ch_r, p_ch_nxt;
+  logic [CAR_PH_W-1:0] p_th_r, p_th_nxt;
+  logic signed [CAR_FREQ_W-1:0] p_freq_r, p_freq_nxt;
+  logic signed [CAR_POS_W+1:0] p_dist_r, p_dist_nxt;
+  logic p_err_r, p_err_nxt;
+
+  // derotation pipeline
+  logic s1_valid_r, s1_valid_nxt;
+  logic [CH_W-1:0] s1_ch_r;
+  logic [CAR_TAB_W-1:0] s1_k_r;
+  logic s1_err_r;
+  logic s1_last_r;
+  logic s2_valid_r, s2_valid_nxt;
+  logic [CH_W-1:0] s2_ch_r;
+  logic signed [SYM_W-1:0] s2_i_r;
+  logic signed [SYM_W-1:0] s2_q_r;
+  logic signed [CAR_TRIG_W-1:0] s2_cos_r;
+  logic signed [CAR_TRIG_W-1:0] s2_sin_r;
+  logic s2_err_r;
+  logic s2_last_r;
+  logic s3_valid_r, s3_valid_nxt;
+  logic [CH_W-1:0] s3_ch_r;
+  logic signed [PROD_W-1:0] s3_ic_r;
+  logic signed [PROD_W-1:0] s3_qs_r;
+  logic signed [PROD_W-1:0] s3_qc_r;
+  logic signed [PROD_W-1:0] s3_is_r;
+  logic s3_err_r;
+  logic s3_last_r;
+  logic s4_valid_r, s4_valid_nxt;
+  dmd_dsym_t s4_sym_r;
+
+  logic advance;
+  logic issue;
+  logic [CH_W-1:0] issue_ch;
+  logic prep_pick;
+  logic [CH_W-1:0] prep_ch;
+  logic [CAR_TAB_W-1:0] issue_k;
+  logic issue_last;
+  logic signed [CAR_TRIG_W-1:0] table_cos;
+  logic signed [CAR_TRIG_W-1:0] table_sin;
+  logic signed [CAR_FREQ_W+CAR_POS_W+2:0] dist_prod;
+  logic [CAR_ACC_W:0] phase_sum;
+  logic [CAR_ACC_W-1:0] group_phase;
+  logic unused_dist;
+  logic signed [PROD_W:0] rot_i;
+  logic signed [PROD_W:0] rot_q;
+
+  assign advance = !s4_valid_r || i_demap_space;
+
+  // next channel to issue, round robin
+  always_comb begin
+    issue = 1'b0;
+    issue_ch = '0;
+    for (int n = CHANNELS - 1; n >= 0; n--) begin
+      logic [CH_W-1:0] c;
+      c = rr_r + CH_W'(n);
+      if (run_r[c] && ready_r[c] && avail_r[c] != '0 && !i_stop[c] && advance) begin
+        issue = 1'b1;
+        issue_ch = c;
+      end
+    end
+  end
+
+  // next channel whose group needs its phase
+  always_comb begin
+    prep_pick = 1'b0;
+    prep_ch   = '0;
+    for (int c = CHANNELS - 1; c >= 0; c--) begin
+      if (run_r[c] && !ready_r[c] && qcnt_r[c] != '0 && !i_stop[c] && !p_valid_r) begin
+        prep_pick = 1'b1;
+        prep_ch   = CH_W'(c);
+      end
+    end
+  end
+
+  assign issue_k = CAR_TAB_W'((ph_r[issue_ch] + (CAR_ACC_W'(1) << 17)) >> 18);
+  assign issue_last = (left_r[issue_ch] == NDATA_W'(1));
+
+  // phase at the group's first symbol
+  assign dist_prod = p_freq_r * p_dist_r;
+  assign phase_sum = {p_th_r, 9'd0} + dist_prod[CAR_ACC_W:0];
+  assign group_phase = phase_sum[CAR_ACC_W:1];
+  assign unused_dist = ^{dist_prod[CAR_FREQ_W+CAR_POS_W+2:CAR_ACC_W+1], phase_sum[0]};
+
+  always_comb begin
+    queue_nxt = queue_r;
+    qcnt_nxt = qcnt_r;
+    run_nxt = run_r;
+    ready_nxt = ready_r;
+    ph_nxt = ph_r;
+    freq_nxt = freq_r;
+    serr_nxt = serr_r;
+    idx_nxt = idx_r;
+    left_nxt = left_r;
+    tgrp_nxt = tgrp_r;
+    avail_nxt = avail_r;
+    rptr_nxt = rptr_r;
+    rr_nxt = rr_r;
+    o_release = '0;
+    o_done = '0;
+
+    p_valid_nxt = prep_pick;
+    p_ch_nxt = prep_ch;
+    p_th_nxt = queue_r[prep_ch][0].th;
+    p_freq_nxt = queue_r[prep_ch][0].freq;
+    p_dist_nxt = $signed({1'b0, tgrp_r[prep_ch], 1'b0}) -
+        $signed({2'b0, queue_r[prep_ch][0].centre});
+    p_err_nxt = queue_r[prep_ch][0].err;
+
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (!run_r[c] && qcnt_r[c] != '0) begin
+        run_nxt[c]   = 1'b1;
+        ready_nxt[c] = 1'b0;
+        idx_nxt[c]   = '0;
+        left_nxt[c]  = i_par[c].ndata;
+        tgrp_nxt[c]  = (NSYM_W + 1)'(i_par[c].uw_len);
+      end
+      if (i_written[c]) avail_nxt[c] = avail_nxt[c] + 1'b1;
+    end
+
+    if (p_valid_r && !i_stop[p_ch_r]) begin
+      ready_nxt[p_ch_r] = 1'b1;
+      ph_nxt[p_ch_r] = group_phase;
+      freq_nxt[p_ch_r] = p_freq_r;
+      serr_nxt[p_ch_r] = p_err_r;
+    end
+
+    if (issue) begin
+      rr_nxt = issue_ch + 1'b1;
+      o_release[issue_ch] = 1'b1;
+      ph_nxt[issue_ch] = ph_r[issue_ch] + CAR_ACC_W'($signed(freq_r[issue_ch]));
+      rptr_nxt[issue_ch] = rptr_r[issue_ch] + 1'b1;
+      avail_nxt[issue_ch] = avail_nxt[issue_ch] - 1'b1;
+      idx_nxt[issue_ch] = idx_r[issue_ch] + 1'b1;
+      left_nxt[issue_ch] = left_r[issue_ch] - 1'b1;
+      if (issue_last || idx_r[issue_ch] == i_par[issue_ch].pp - 1'b1) begin
+        ready_nxt[issue_ch] = 1'b0;
+        idx_nxt[issue_ch]   = '0;
+        tgrp_nxt[issue_ch]  = tgrp_r[issue_ch] + (NSYM_W + 1)'(i_par[issue_ch].spacing);
+        if (!queue_r[issue_ch][0].final_state || issue_last) begin
+          queue_nxt[issue_ch][0] = queue_r[issue_ch][1];
+          qcnt_nxt[issue_ch] = qcnt_r[issue_ch] - 1'b1;
+        end
+      end
+      if (issue_last) begin
+        run_nxt[issue_ch] = 1'b0;
+        o_done[issue_ch]  = 1'b1;
+      end
+    end
+
+    // a new state joins behind whatever the issue left
+    if (i_state_valid && o_state_ready[i_state_ch]) begin
+      queue_nxt[i_state_ch][qcnt_nxt[i_state_ch][0]] = i_state;
+      qcnt_nxt[i_state_ch] = qcnt_nxt[i_state_ch] + 1'b1;
+    end
+
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (i_stop[c]) begin
+        qcnt_nxt[c]  = '0;
+        run_nxt[c]   = 1'b0;
+        ready_nxt[c] = 1'b0;
+        avail_nxt[c] = '0;
+        rptr_nxt[c]  = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      o_state_ready[c] = (32'(qcnt_r[c]) < CAR_QUEUE);
+    end
+  end
+
+  // store read
+  assign o_store_re = issue;
+  assign o_store_raddr = {issue_ch, rptr_r[issue_ch]};
+
+  wfec_dmd_car_sin u_sin (
+      .i_index(s1_k_r),
+      .o_cos  (table_cos),
+      .o_sin  (table_sin)
+  );
+
+  // z times exp(-j phase)
+  assign rot_i = (PROD_W + 1)'(s3_ic_r) + (PROD_W + 1)'(s3_qs_r) + (PROD_W + 1)'(1 << 13);
+  assign rot_q = (PROD_W + 1)'(s3_qc_r) - (PROD_W + 1)'(s3_is_r) + (PROD_W + 1)'(1 << 13);
+
+  function automatic logic signed [SYM_W-1:0] saturate(input logic signed [PROD_W:0] v);
+    logic signed [PROD_W-14:0] shifted;
+    shifted = (PROD_W - 13)'(v >>> 14);
+    if (shifted > (PROD_W - 13)'(2 ** (SYM_W - 1) - 1)) return SYM_W'(2 ** (SYM_W - 1) - 1);
+    if (shifted < -(PROD_W - 13)'(2 ** (SYM_W - 1))) return SYM_W'(-(2 ** (SYM_W - 1)));
+    return SYM_W'(shifted);
+  endfunction
+
+  always_comb begin
+    s1_valid_nxt = s1_valid_r;
+    s2_valid_nxt = s2_valid_r;
+    s3_valid_nxt = s3_valid_r;
+    s4_valid_nxt = s4_valid_r;
+    if (advance) begin
+      s1_valid_nxt = issue;
+      s2_valid_nxt = s1_valid_r;
+      s3_valid_nxt = s2_valid_r;
+      s4_valid_nxt = s3_valid_r;
+    end
+    if (s1_valid_nxt && i_stop[advance?issue_ch : s1_ch_r]) s1_valid_nxt = 1'b0;
+    if (s2_valid_nxt && i_stop[advance?s1_ch_r : s2_ch_r]) s2_valid_nxt = 1'b0;
+    if (s3_valid_nxt && i_stop[advance?s2_ch_r : s3_ch_r]) s3_valid_nxt = 1'b0;
+    if (s4_valid_nxt && i_stop[advance?s3_ch_r : s4_sym_r.ch]) s4_valid_nxt = 1'b0;
+  end
+
+  assign o_car_valid = s4_valid_r && i_demap_space;
+  assign o_car_sym   = s4_sym_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        qcnt_r[c]  <= '0;
+        avail_r[c] <= '0;
+        rptr_r[c]  <= '0;
+      end
+      run_r <= '0;
+      ready_r <= '0;
+      rr_r <= '0;
+      p_valid_r <= 1'b0;
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+      s4_valid_r <= 1'b0;
+    end else begin
+      qcnt_r <= qcnt_nxt;
+      avail_r <= avail_nxt;
+      rptr_r <= rptr_nxt;
+      run_r <= run_nxt;
+      ready_r <= ready_nxt;
+      rr_r <= rr_nxt;
+      p_valid_r <= p_valid_nxt;
+      s1_valid_r <= s1_valid_nxt;
+      s2_valid_r <= s2_valid_nxt;
+      s3_valid_r <= s3_valid_nxt;
+      s4_valid_r <= s4_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    queue_r <= queue_nxt;
+    ph_r <= ph_nxt;
+    freq_r <= freq_nxt;
+    serr_r <= serr_nxt;
+    idx_r <= idx_nxt;
+    left_r <= left_nxt;
+    tgrp_r <= tgrp_nxt;
+    p_ch_r <= p_ch_nxt;
+    p_th_r <= p_th_nxt;
+    p_freq_r <= p_freq_nxt;
+    p_dist_r <= p_dist_nxt;
+    p_err_r <= p_err_nxt;
+    if (advance) begin
+      s1_ch_r <= issue_ch;
+      s1_k_r <= issue_k;
+      s1_err_r <= serr_r[issue_ch];
+      s1_last_r <= issue_last;
+      s2_ch_r <= s1_ch_r;
+      s2_i_r <= i_store_rdata[2*SYM_W:SYM_W+1];
+      s2_q_r <= i_store_rdata[SYM_W:1];
+      s2_cos_r <= table_cos;
+      s2_sin_r <= table_sin;
+      s2_err_r <= s1_err_r || i_store_rdata[0] || i_store_rerr;
+      s2_last_r <= s1_last_r;
+      s3_ch_r <= s2_ch_r;
+      s3_ic_r <= s2_i_r * s2_cos_r;
+      s3_qs_r <= s2_q_r * s2_sin_r;
+      s3_qc_r <= s2_q_r * s2_cos_r;
+      s3_is_r <= s2_i_r * s2_sin_r;
+      s3_err_r <= s2_err_r;
+      s3_last_r <= s2_last_r;
+      s4_sym_r.ch <= s3_ch_r;
+      s4_sym_r.i <= saturate(rot_i);
+      s4_sym_r.q <= saturate(rot_q);
+      s4_sym_r.last <= s3_last_r;
+      s4_sym_r.err <= s3_err_r;
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(qcnt_r[c]) <= CAR_QUEUE);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(avail_r[c]) <= SSTORE_DEPTH);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        run_r[c] && ready_r[c] |-> qcnt_r[c] != '0);
+  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r && !i_demap_space && !i_stop[s4_sym_r.ch] |=> s4_valid_r && $stable(
+      s4_sym_r
+  ));
+`endif
+
+endmodule
