@@ -8,3 +8,4 @@ rtl/wfec_dmd_car_in.sv
 rtl/wfec_dmd_car_fit.sv
 rtl/wfec_dmd_car_out.sv
 rtl/wfec_dmd_car.sv
+rtl/wfec_dmd_demap.sv

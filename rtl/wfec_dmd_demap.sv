@@ -1,0 +1,421 @@
+module wfec_dmd_demap
+  import wfec_dmd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic      i_car_valid,
+    input  dmd_dsym_t i_car_sym,
+    output logic      o_demap_space,
+
+    input dmd_burst_t [CHANNELS-1:0] i_active,
+    input logic [CHANNELS-1:0][GAIN_W-1:0] i_llr_gain,
+    input logic [CHANNELS-1:0] i_stop,
+
+    output logic         o_dmap_req_valid,
+    output dmd_wr_req_t  o_dmap_req,
+    input  logic         i_dmap_req_ready,
+    output logic         o_dmap_beat_valid,
+    output dmd_wr_beat_t o_dmap_beat,
+    input  logic         i_dmap_beat_ready,
+
+    input  logic i_inject_arm,
+    output logic o_inject_taken
+);
+
+  localparam int unsigned PROD_W = SYM_W + GAIN_W + 1;
+  localparam int unsigned SLOT_PTR_W = OUT_SLOT_W + 1;
+  localparam int unsigned BEAT_W = 5;
+  localparam int unsigned WORDS_W = NDATA_W - 1;
+  localparam int unsigned BUF_WORDS = CHANNELS * OUT_WORDS;
+  localparam int unsigned BUF_W = AXI_DW + 1;
+  localparam int unsigned BEAT_DEPTH = 4;
+  localparam int unsigned BEAT_CW = $clog2(BEAT_DEPTH + 1);
+  localparam int unsigned SPACE_MARGIN = 2;
+
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    logic [OUT_SLOT_W-1:0] slot;
+    logic [BEAT_W-1:0] beats;
+  } beat_job_t;
+
+  // llr pipeline
+  logic d1_valid_r, d1_valid_nxt;
+  logic [CH_W-1:0] d1_ch_r;
+  logic signed [SYM_W-1:0] d1_i_r;
+  logic signed [SYM_W-1:0] d1_q_r;
+  logic [GAIN_W-1:0] d1_gain_r;
+  logic d1_last_r;
+  logic d1_err_r;
+  logic d2_valid_r, d2_valid_nxt;
+  logic [CH_W-1:0] d2_ch_r;
+  logic signed [PROD_W-1:0] d2_i_r;
+  logic signed [PROD_W-1:0] d2_q_r;
+  logic d2_last_r;
+  logic d2_err_r;
+  logic d3_valid_r, d3_valid_nxt;
+  logic [CH_W-1:0] d3_ch_r;
+  logic [15:0] d3_bytes_r;
+  logic d3_last_r;
+  logic d3_err_r;
+
+  // per-channel packing and requests
+  logic [AXI_DW-1:0] word_r[CHANNELS];
+  logic [AXI_DW-1:0] word_nxt[CHANNELS];
+  logic [1:0] pos_r[CHANNELS];
+  logic [1:0] pos_nxt[CHANNELS];
+  logic [CHANNELS-1:0] werr_r, werr_nxt;
+  logic [CHANNELS-1:0] live_r, live_nxt;
+  logic [AXI_AW-1:0] addr_r[CHANNELS];
+  logic [AXI_AW-1:0] addr_nxt[CHANNELS];
+  logic [WORDS_W-1:0] wleft_r[CHANNELS];
+  logic [WORDS_W-1:0] wleft_nxt[CHANNELS];
+  logic [3:0] pad_r[CHANNELS];
+  logic [3:0] pad_nxt[CHANNELS];
+  logic [SLOT_PTR_W-1:0] wptr_r[CHANNELS];
+  logic [SLOT_PTR_W-1:0] wptr_nxt[CHANNELS];
+  logic [SLOT_PTR_W-1:0] cptr_r[CHANNELS];
+  logic [SLOT_PTR_W-1:0] cptr_nxt[CHANNELS];
+  logic [SLOT_PTR_W-1:0] rptr_r[CHANNELS];
+  logic [SLOT_PTR_W-1:0] rptr_nxt[CHANNELS];
+  logic [CH_W-1:0] rr_r, rr_nxt;
+  logic inject_pend_r, inject_pend_nxt;
+
+  // beat reader
+  logic [BEAT_W-1:0] beat_r, beat_nxt;
+  logic rd_valid_r, rd_valid_nxt;
+  logic [CH_W-1:0] rd_ch_r, rd_ch_nxt;
+
+  logic signed [PROD_W-1:0] gain_ext;
+  logic [AXI_DW-1:0] word;
+  logic [NDATA_W-1:0] ndata;
+  logic [7:0] byte_i;
+  logic [7:0] byte_q;
+  logic buf_we;
+  logic [CH_W+OUT_SLOT_W-1:0] buf_waddr;
+  logic [BUF_W-1:0] buf_wdata;
+  logic buf_inject;
+  logic buf_re;
+  logic [CH_W+OUT_SLOT_W-1:0] buf_raddr;
+  logic [BUF_W-1:0] buf_rdata;
+  logic buf_rerr;
+
+  logic [BEAT_W-1:0] req_beats[CHANNELS];
+  logic [CHANNELS-1:0] req_ready;
+  logic form;
+  logic [CH_W-1:0] form_ch;
+  dmd_wr_req_t req_in;
+  beat_job_t job_in;
+  logic req_empty;
+  logic req_full;
+  logic job_empty;
+  logic job_full;
+  beat_job_t job;
+  logic job_pop;
+  logic beat_push;
+  logic beat_empty;
+  logic beat_full;
+  logic [BEAT_CW-1:0] beat_count;
+  logic [BUF_W-1:0] beat_word;
+  logic [$clog2(OUT_REQS+1)-1:0] req_count;
+  logic [$clog2(OUT_REQS+1)-1:0] job_count;
+
+  function automatic logic [7:0] llr_byte(input logic signed [PROD_W-1:0] p);
+    logic signed [PROD_W-16:0] v;
+    v = (PROD_W - 15)'((p + PROD_W'(1 << 15)) >>> 16);
+    if (v > (PROD_W - 15)'(LLR_MAX)) return 8'(LLR_MAX);
+    if (v < -(PROD_W - 15)'(LLR_MAX)) return 8'(-LLR_MAX);
+    return 8'(v);
+  endfunction
+
+  always_comb begin
+    d1_valid_nxt = i_car_valid && !i_stop[i_car_sym.ch];
+    d2_valid_nxt = d1_valid_r && !i_stop[d1_ch_r];
+    d3_valid_nxt = d2_valid_r && !i_stop[d2_ch_r];
+  end
+
+  assign gain_ext = PROD_W'($signed({1'b0, d1_gain_r}));
+  assign byte_i   = llr_byte(d2_i_r);
+  assign byte_q   = llr_byte(d2_q_r);
+
+  // request size: 16 beats, the 4 KB boundary or the words left
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      logic [9:0] to_boundary;
+      logic [SLOT_PTR_W-1:0] pend;
+      to_boundary  = 10'd512 - {1'b0, addr_r[c][11:3]};
+      req_beats[c] = BEAT_W'(AXI_MAX_BEATS);
+      if (32'(to_boundary) < AXI_MAX_BEATS) req_beats[c] = BEAT_W'(to_boundary);
+      if (32'(wleft_r[c]) < 32'(req_beats[c])) req_beats[c] = BEAT_W'(wleft_r[c]);
+      pend = wptr_r[c] - cptr_r[c];
+      req_ready[c] = live_r[c] && !i_stop[c] && (wleft_r[c] != '0) && (32'(pend) >= 32'(req_beats[c]));
+    end
+  end
+
+  always_comb begin
+    form = 1'b0;
+    form_ch = '0;
+    for (int n = CHANNELS - 1; n >= 0; n--) begin
+      logic [CH_W-1:0] c;
+      c = rr_r + CH_W'(n);
+      if (req_ready[c] && !req_full && !job_full) begin
+        form = 1'b1;
+        form_ch = c;
+      end
+    end
+  end
+
+  always_comb begin
+    req_in = '0;
+    req_in.addr = addr_r[form_ch];
+    req_in.beats = req_beats[form_ch];
+    req_in.ch = form_ch;
+    req_in.last = (32'(wleft_r[form_ch]) == 32'(req_beats[form_ch]));
+    req_in.pad_bytes = req_in.last ? pad_r[form_ch] : 4'd0;
+    job_in.ch = form_ch;
+    job_in.slot = cptr_r[form_ch][OUT_SLOT_W-1:0];
+    job_in.beats = req_beats[form_ch];
+  end
+
+  assign ndata = i_active[d3_ch_r].ndata;
+
+  always_comb begin
+    word = live_r[d3_ch_r] ? word_r[d3_ch_r] : '0;
+    word[16*pos_r[d3_ch_r]+:16] = d3_bytes_r;
+  end
+
+  // packing, word writes and request forming
+  always_comb begin
+    word_nxt = word_r;
+    pos_nxt = pos_r;
+    werr_nxt = werr_r;
+    live_nxt = live_r;
+    addr_nxt = addr_r;
+    wleft_nxt = wleft_r;
+    pad_nxt = pad_r;
+    wptr_nxt = wptr_r;
+    cptr_nxt = cptr_r;
+    rptr_nxt = rptr_r;
+    rr_nxt = rr_r;
+    buf_we = 1'b0;
+    buf_waddr = {d3_ch_r, wptr_r[d3_ch_r][OUT_SLOT_W-1:0]};
+    buf_wdata = '0;
+
+    if (d3_valid_r && !i_stop[d3_ch_r]) begin
+      if (!live_r[d3_ch_r]) begin
+        live_nxt[d3_ch_r]  = 1'b1;
+        addr_nxt[d3_ch_r]  = i_active[d3_ch_r].out_addr;
+        wleft_nxt[d3_ch_r] = WORDS_W'((ndata + NDATA_W'(3)) >> 2);
+        pad_nxt[d3_ch_r]   = {1'b0, 2'(-ndata[1:0]), 1'b0};
+      end
+      buf_wdata = {word, werr_r[d3_ch_r] || d3_err_r};
+      if (pos_r[d3_ch_r] == 2'd3 || d3_last_r) begin
+        buf_we = 1'b1;
+        wptr_nxt[d3_ch_r] = wptr_r[d3_ch_r] + 1'b1;
+        word_nxt[d3_ch_r] = '0;
+        pos_nxt[d3_ch_r] = '0;
+        werr_nxt[d3_ch_r] = 1'b0;
+      end else begin
+        word_nxt[d3_ch_r] = word;
+        pos_nxt[d3_ch_r]  = pos_r[d3_ch_r] + 1'b1;
+        werr_nxt[d3_ch_r] = werr_r[d3_ch_r] || d3_err_r;
+      end
+    end
+
+    if (form) begin
+      rr_nxt = form_ch + 1'b1;
+      addr_nxt[form_ch] = addr_r[form_ch] + AXI_AW'({req_beats[form_ch], 3'd0});
+      wleft_nxt[form_ch] = wleft_r[form_ch] - WORDS_W'(req_beats[form_ch]);
+      cptr_nxt[form_ch] = cptr_r[form_ch] + SLOT_PTR_W'(req_beats[form_ch]);
+      if (req_in.last) live_nxt[form_ch] = 1'b0;
+    end
+
+    if (rd_valid_r) rptr_nxt[rd_ch_r] = rptr_r[rd_ch_r] + 1'b1;
+
+    // a stop keeps the words that offered requests cover
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (i_stop[c]) begin
+        live_nxt[c] = 1'b0;
+        pos_nxt[c]  = '0;
+        word_nxt[c] = '0;
+        werr_nxt[c] = 1'b0;
+        wptr_nxt[c] = cptr_nxt[c];
+      end
+    end
+  end
+
+  assign buf_inject = buf_we && inject_pend_r;
+  assign o_inject_taken = buf_inject;
+  assign inject_pend_nxt = (inject_pend_r || i_inject_arm) && !buf_inject;
+
+  // space while every channel has two free words
+  always_comb begin
+    o_demap_space = 1'b1;
+    for (int c = 0; c < CHANNELS; c++) begin
+      logic [SLOT_PTR_W-1:0] used;
+      used = wptr_r[c] - rptr_r[c];
+      if (32'(used) + SPACE_MARGIN > OUT_WORDS) o_demap_space = 1'b0;
+    end
+  end
+
+  wfec_ram_2p #(
+      .DEPTH (BUF_WORDS),
+      .UNITS (1),
+      .UNIT_W(BUF_W)
+  ) u_buffer (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_we    (buf_we),
+      .i_waddr (buf_waddr),
+      .i_wmask (1'b1),
+      .i_wdata (buf_wdata),
+      .i_inject(buf_inject),
+      .i_re    (buf_re),
+      .i_raddr (buf_raddr),
+      .o_rdata (buf_rdata),
+      .o_rerr  (buf_rerr)
+  );
+
+  wfec_fifo #(
+      .WIDTH($bits(dmd_wr_req_t)),
+      .DEPTH(OUT_REQS)
+  ) u_requests (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
+      .i_push (form),
+      .i_wdata(req_in),
+      .i_pop  (o_dmap_req_valid && i_dmap_req_ready),
+      .o_rdata(o_dmap_req),
+      .o_empty(req_empty),
+      .o_full (req_full),
+      .o_count(req_count)
+  );
+
+  assign o_dmap_req_valid = !req_empty;
+
+  wfec_fifo #(
+      .WIDTH($bits(beat_job_t)),
+      .DEPTH(OUT_REQS)
+  ) u_jobs (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
+      .i_push (form),
+      .i_wdata(job_in),
+      .i_pop  (job_pop),
+      .o_rdata(job),
+      .o_empty(job_empty),
+      .o_full (job_full),
+      .o_count(job_count)
+  );
+
+  // beat reads, kept within the beat queue's room
+  always_comb begin
+    buf_re = !job_empty && (32'(beat_count) + 32'(rd_valid_r) < BEAT_DEPTH);
+    buf_raddr = {job.ch, job.slot + OUT_SLOT_W'(beat_r)};
+    job_pop = buf_re && (beat_r == job.beats - 1'b1);
+    beat_nxt = buf_re ? (job_pop ? '0 : beat_r + 1'b1) : beat_r;
+    rd_valid_nxt = buf_re;
+    rd_ch_nxt = job.ch;
+  end
+
+  assign beat_push = rd_valid_r;
+  assign beat_word = {buf_rdata[BUF_W-1:1], buf_rdata[0] || buf_rerr};
+
+  wfec_fifo #(
+      .WIDTH(BUF_W),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beats (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
+      .i_push (beat_push),
+      .i_wdata(beat_word),
+      .i_pop  (o_dmap_beat_valid && i_dmap_beat_ready),
+      .o_rdata(o_dmap_beat),
+      .o_empty(beat_empty),
+      .o_full (beat_full),
+      .o_count(beat_count)
+  );
+
+  assign o_dmap_beat_valid = !beat_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d1_valid_r <= 1'b0;
+      d2_valid_r <= 1'b0;
+      d3_valid_r <= 1'b0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        pos_r[c]  <= '0;
+        wptr_r[c] <= '0;
+        cptr_r[c] <= '0;
+        rptr_r[c] <= '0;
+      end
+      werr_r <= '0;
+      live_r <= '0;
+      rr_r <= '0;
+      inject_pend_r <= 1'b0;
+      beat_r <= '0;
+      rd_valid_r <= 1'b0;
+    end else begin
+      d1_valid_r <= d1_valid_nxt;
+      d2_valid_r <= d2_valid_nxt;
+      d3_valid_r <= d3_valid_nxt;
+      pos_r <= pos_nxt;
+      wptr_r <= wptr_nxt;
+      cptr_r <= cptr_nxt;
+      rptr_r <= rptr_nxt;
+      werr_r <= werr_nxt;
+      live_r <= live_nxt;
+      rr_r <= rr_nxt;
+      inject_pend_r <= inject_pend_nxt;
+      beat_r <= beat_nxt;
+      rd_valid_r <= rd_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    d1_ch_r <= i_car_sym.ch;
+    d1_i_r <= i_car_sym.i;
+    d1_q_r <= i_car_sym.q;
+    d1_gain_r <= i_llr_gain[i_car_sym.ch];
+    d1_last_r <= i_car_sym.last;
+    d1_err_r <= i_car_sym.err;
+    d2_ch_r <= d1_ch_r;
+    d2_i_r <= PROD_W'(d1_i_r) * gain_ext;
+    d2_q_r <= PROD_W'(d1_q_r) * gain_ext;
+    d2_last_r <= d1_last_r;
+    d2_err_r <= d1_err_r;
+    d3_ch_r <= d2_ch_r;
+    d3_bytes_r <= {byte_q, byte_i};
+    d3_last_r <= d2_last_r;
+    d3_err_r <= d2_err_r;
+    word_r <= word_nxt;
+    addr_r <= addr_nxt;
+    wleft_r <= wleft_nxt;
+    pad_r <= pad_nxt;
+    rd_ch_r <= rd_ch_nxt;
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      form |-> 32'(req_count) < OUT_REQS && 32'(job_count) < OUT_REQS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !beat_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dmap_req_valid && !i_dmap_req_ready |=> o_dmap_req_valid && $stable(
+      o_dmap_req
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dmap_beat_valid && !i_dmap_beat_ready |=> o_dmap_beat_valid && $stable(
+      o_dmap_beat
+  ));
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(SLOT_PTR_W'(wptr_r[c] - rptr_r[c])) <= OUT_WORDS);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        buf_we && d3_ch_r == CH_W'(c) |-> 32'(SLOT_PTR_W'(wptr_r[c] - rptr_r[c])) < OUT_WORDS);
+  end
+`endif
+
+endmodule
