@@ -112,6 +112,7 @@ module wfec_dmd_car
       .o_state_ready(state_ready),
       .i_par        (par),
       .i_stop       (i_stop),
+      .i_epoch      (epoch),
       .i_written    (written),
       .o_release    (release_sym),
       .o_done       (done),

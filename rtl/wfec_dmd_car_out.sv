@@ -11,6 +11,7 @@ module wfec_dmd_car_out
 
     input car_par_t [CHANNELS-1:0] i_par,
     input logic [CHANNELS-1:0] i_stop,
+    input logic [CHANNELS-1:0] i_epoch,
     input logic [CHANNELS-1:0] i_written,
     output logic [CHANNELS-1:0] o_release,
     output logic [CHANNELS-1:0] o_done,
@@ -28,6 +29,7 @@ module wfec_dmd_car_out
   localparam int unsigned QCNT_W = $clog2(CAR_QUEUE + 1);
   localparam int unsigned AVAIL_W = SSTORE_AW + 1;
   localparam int unsigned PROD_W = SYM_W + CAR_TRIG_W;
+  localparam int unsigned OUT_DEPTH = 8;
 
   // per-channel state queue and group walk
   car_state_t [CAR_QUEUE-1:0] queue_r[CHANNELS];
@@ -61,30 +63,51 @@ module wfec_dmd_car_out
   logic signed [CAR_POS_W+1:0] p_dist_r, p_dist_nxt;
   logic p_err_r, p_err_nxt;
 
-  // derotation pipeline
-  logic s1_valid_r, s1_valid_nxt;
+  // derotation pipeline, two cycles of store read then products
+  logic s1_valid_r;
   logic [CH_W-1:0] s1_ch_r;
   logic [CAR_TAB_W-1:0] s1_k_r;
   logic s1_err_r;
   logic s1_last_r;
-  logic s2_valid_r, s2_valid_nxt;
+  logic s1_epoch_r;
+  logic s2_valid_r;
   logic [CH_W-1:0] s2_ch_r;
-  logic signed [SYM_W-1:0] s2_i_r;
-  logic signed [SYM_W-1:0] s2_q_r;
-  logic signed [CAR_TRIG_W-1:0] s2_cos_r;
-  logic signed [CAR_TRIG_W-1:0] s2_sin_r;
+  logic [CAR_TAB_W-1:0] s2_k_r;
   logic s2_err_r;
   logic s2_last_r;
-  logic s3_valid_r, s3_valid_nxt;
+  logic s2_epoch_r;
+  logic s3_valid_r;
   logic [CH_W-1:0] s3_ch_r;
-  logic signed [PROD_W-1:0] s3_ic_r;
-  logic signed [PROD_W-1:0] s3_qs_r;
-  logic signed [PROD_W-1:0] s3_qc_r;
-  logic signed [PROD_W-1:0] s3_is_r;
+  logic signed [SYM_W-1:0] s3_i_r;
+  logic signed [SYM_W-1:0] s3_q_r;
+  logic signed [CAR_TRIG_W-1:0] s3_cos_r;
+  logic signed [CAR_TRIG_W-1:0] s3_sin_r;
   logic s3_err_r;
   logic s3_last_r;
-  logic s4_valid_r, s4_valid_nxt;
-  dmd_dsym_t s4_sym_r;
+  logic s3_epoch_r;
+  logic s4_valid_r;
+  logic [CH_W-1:0] s4_ch_r;
+  logic signed [PROD_W-1:0] s4_ic_r;
+  logic signed [PROD_W-1:0] s4_qs_r;
+  logic signed [PROD_W-1:0] s4_qc_r;
+  logic signed [PROD_W-1:0] s4_is_r;
+  logic s4_err_r;
+  logic s4_last_r;
+  logic s4_epoch_r;
+
+  typedef struct packed {
+    dmd_dsym_t sym;
+    logic epoch;
+  } out_entry_t;
+
+  out_entry_t out_in;
+  out_entry_t out_head;
+  logic out_empty;
+  logic out_full;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic out_pop;
+  logic out_stale;
+  logic [2:0] in_flight;
 
   logic advance;
   logic issue;
@@ -102,7 +125,9 @@ module wfec_dmd_car_out
   logic signed [PROD_W:0] rot_i;
   logic signed [PROD_W:0] rot_q;
 
-  assign advance = !s4_valid_r || i_demap_space;
+  // room in the output queue for every symbol already in the pipeline
+  assign in_flight = 3'(s1_valid_r) + 3'(s2_valid_r) + 3'(s3_valid_r) + 3'(s4_valid_r);
+  assign advance   = 32'(out_count) + 32'(in_flight) < OUT_DEPTH;
 
   // next channel to issue, round robin
   always_comb begin
@@ -233,14 +258,14 @@ module wfec_dmd_car_out
   assign o_store_raddr = {issue_ch, rptr_r[issue_ch]};
 
   wfec_dmd_car_sin u_sin (
-      .i_index(s1_k_r),
+      .i_index(s2_k_r),
       .o_cos  (table_cos),
       .o_sin  (table_sin)
   );
 
   // z times exp(-j phase)
-  assign rot_i = (PROD_W + 1)'(s3_ic_r) + (PROD_W + 1)'(s3_qs_r) + (PROD_W + 1)'(1 << 13);
-  assign rot_q = (PROD_W + 1)'(s3_qc_r) - (PROD_W + 1)'(s3_is_r) + (PROD_W + 1)'(1 << 13);
+  assign rot_i = (PROD_W + 1)'(s4_ic_r) + (PROD_W + 1)'(s4_qs_r) + (PROD_W + 1)'(1 << 13);
+  assign rot_q = (PROD_W + 1)'(s4_qc_r) - (PROD_W + 1)'(s4_is_r) + (PROD_W + 1)'(1 << 13);
 
   function automatic logic signed [SYM_W-1:0] saturate(input logic signed [PROD_W:0] v);
     logic signed [PROD_W-14:0] shifted;
@@ -251,24 +276,35 @@ module wfec_dmd_car_out
   endfunction
 
   always_comb begin
-    s1_valid_nxt = s1_valid_r;
-    s2_valid_nxt = s2_valid_r;
-    s3_valid_nxt = s3_valid_r;
-    s4_valid_nxt = s4_valid_r;
-    if (advance) begin
-      s1_valid_nxt = issue;
-      s2_valid_nxt = s1_valid_r;
-      s3_valid_nxt = s2_valid_r;
-      s4_valid_nxt = s3_valid_r;
-    end
-    if (s1_valid_nxt && i_stop[advance?issue_ch : s1_ch_r]) s1_valid_nxt = 1'b0;
-    if (s2_valid_nxt && i_stop[advance?s1_ch_r : s2_ch_r]) s2_valid_nxt = 1'b0;
-    if (s3_valid_nxt && i_stop[advance?s2_ch_r : s3_ch_r]) s3_valid_nxt = 1'b0;
-    if (s4_valid_nxt && i_stop[advance?s3_ch_r : s4_sym_r.ch]) s4_valid_nxt = 1'b0;
+    out_in.sym.ch = s4_ch_r;
+    out_in.sym.i = saturate(rot_i);
+    out_in.sym.q = saturate(rot_q);
+    out_in.sym.last = s4_last_r;
+    out_in.sym.err = s4_err_r;
+    out_in.epoch = s4_epoch_r;
   end
 
-  assign o_car_valid = s4_valid_r && i_demap_space;
-  assign o_car_sym   = s4_sym_r;
+  wfec_fifo #(
+      .WIDTH($bits(out_entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
+      .i_push (s4_valid_r),
+      .i_wdata(out_in),
+      .i_pop  (out_pop),
+      .o_rdata(out_head),
+      .o_empty(out_empty),
+      .o_full (out_full),
+      .o_count(out_count)
+  );
+
+  // symbols of a burst that was stopped after they were read leave unseen
+  assign out_stale = out_head.epoch != i_epoch[out_head.sym.ch] || i_stop[out_head.sym.ch];
+  assign o_car_valid = !out_empty && !out_stale && i_demap_space;
+  assign o_car_sym = out_head.sym;
+  assign out_pop = !out_empty && (out_stale || i_demap_space);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -286,6 +322,10 @@ module wfec_dmd_car_out
       s3_valid_r <= 1'b0;
       s4_valid_r <= 1'b0;
     end else begin
+      s1_valid_r <= issue;
+      s2_valid_r <= s1_valid_r;
+      s3_valid_r <= s2_valid_r;
+      s4_valid_r <= s3_valid_r;
       qcnt_r <= qcnt_nxt;
       avail_r <= avail_nxt;
       rptr_r <= rptr_nxt;
@@ -293,10 +333,6 @@ module wfec_dmd_car_out
       ready_r <= ready_nxt;
       rr_r <= rr_nxt;
       p_valid_r <= p_valid_nxt;
-      s1_valid_r <= s1_valid_nxt;
-      s2_valid_r <= s2_valid_nxt;
-      s3_valid_r <= s3_valid_nxt;
-      s4_valid_r <= s4_valid_nxt;
     end
   end
 
@@ -313,31 +349,32 @@ module wfec_dmd_car_out
     p_freq_r <= p_freq_nxt;
     p_dist_r <= p_dist_nxt;
     p_err_r <= p_err_nxt;
-    if (advance) begin
-      s1_ch_r <= issue_ch;
-      s1_k_r <= issue_k;
-      s1_err_r <= serr_r[issue_ch];
-      s1_last_r <= issue_last;
-      s2_ch_r <= s1_ch_r;
-      s2_i_r <= i_store_rdata[2*SYM_W:SYM_W+1];
-      s2_q_r <= i_store_rdata[SYM_W:1];
-      s2_cos_r <= table_cos;
-      s2_sin_r <= table_sin;
-      s2_err_r <= s1_err_r || i_store_rdata[0] || i_store_rerr;
-      s2_last_r <= s1_last_r;
-      s3_ch_r <= s2_ch_r;
-      s3_ic_r <= s2_i_r * s2_cos_r;
-      s3_qs_r <= s2_q_r * s2_sin_r;
-      s3_qc_r <= s2_q_r * s2_cos_r;
-      s3_is_r <= s2_i_r * s2_sin_r;
-      s3_err_r <= s2_err_r;
-      s3_last_r <= s2_last_r;
-      s4_sym_r.ch <= s3_ch_r;
-      s4_sym_r.i <= saturate(rot_i);
-      s4_sym_r.q <= saturate(rot_q);
-      s4_sym_r.last <= s3_last_r;
-      s4_sym_r.err <= s3_err_r;
-    end
+    s1_ch_r <= issue_ch;
+    s1_k_r <= issue_k;
+    s1_err_r <= serr_r[issue_ch];
+    s1_last_r <= issue_last;
+    s1_epoch_r <= i_epoch[issue_ch];
+    s2_ch_r <= s1_ch_r;
+    s2_k_r <= s1_k_r;
+    s2_err_r <= s1_err_r;
+    s2_last_r <= s1_last_r;
+    s2_epoch_r <= s1_epoch_r;
+    s3_ch_r <= s2_ch_r;
+    s3_i_r <= i_store_rdata[2*SYM_W:SYM_W+1];
+    s3_q_r <= i_store_rdata[SYM_W:1];
+    s3_cos_r <= table_cos;
+    s3_sin_r <= table_sin;
+    s3_err_r <= s2_err_r || i_store_rdata[0] || i_store_rerr;
+    s3_last_r <= s2_last_r;
+    s3_epoch_r <= s2_epoch_r;
+    s4_ch_r <= s3_ch_r;
+    s4_ic_r <= s3_i_r * s3_cos_r;
+    s4_qs_r <= s3_q_r * s3_sin_r;
+    s4_qc_r <= s3_q_r * s3_cos_r;
+    s4_is_r <= s3_i_r * s3_sin_r;
+    s4_err_r <= s3_err_r;
+    s4_last_r <= s3_last_r;
+    s4_epoch_r <= s3_epoch_r;
   end
 
 `ifndef SYNTHESIS
@@ -347,10 +384,7 @@ module wfec_dmd_car_out
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         run_r[c] && ready_r[c] |-> qcnt_r[c] != '0);
   end
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s4_valid_r && !i_demap_space && !i_stop[s4_sym_r.ch] |=> s4_valid_r && $stable(
-      s4_sym_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_valid_r |-> !out_full || out_pop);
 `endif
 
 endmodule

@@ -85,6 +85,8 @@ module wfec_dmd_demap
   logic [BEAT_W-1:0] beat_r, beat_nxt;
   logic rd_valid_r, rd_valid_nxt;
   logic [CH_W-1:0] rd_ch_r, rd_ch_nxt;
+  logic rd2_valid_r;
+  logic [CH_W-1:0] rd2_ch_r;
 
   logic signed [PROD_W-1:0] gain_ext;
   logic [AXI_DW-1:0] word;
@@ -230,7 +232,7 @@ module wfec_dmd_demap
       if (req_in.last) live_nxt[form_ch] = 1'b0;
     end
 
-    if (rd_valid_r) rptr_nxt[rd_ch_r] = rptr_r[rd_ch_r] + 1'b1;
+    if (rd2_valid_r) rptr_nxt[rd2_ch_r] = rptr_r[rd2_ch_r] + 1'b1;
 
     // a stop keeps the words that offered requests cover
     for (int c = 0; c < CHANNELS; c++) begin
@@ -310,9 +312,9 @@ module wfec_dmd_demap
       .o_count(job_count)
   );
 
-  // beat reads, kept within the beat queue's room
+  // beat reads, kept within the beat queue's room for the two cycles of read latency
   always_comb begin
-    buf_re = !job_empty && (32'(beat_count) + 32'(rd_valid_r) < BEAT_DEPTH);
+    buf_re = !job_empty && (32'(beat_count) + 32'(rd_valid_r) + 32'(rd2_valid_r) < BEAT_DEPTH);
     buf_raddr = {job.ch, job.slot + OUT_SLOT_W'(beat_r)};
     job_pop = buf_re && (beat_r == job.beats - 1'b1);
     beat_nxt = buf_re ? (job_pop ? '0 : beat_r + 1'b1) : beat_r;
@@ -320,7 +322,7 @@ module wfec_dmd_demap
     rd_ch_nxt = job.ch;
   end
 
-  assign beat_push = rd_valid_r;
+  assign beat_push = rd2_valid_r;
   assign beat_word = {buf_rdata[BUF_W-1:1], buf_rdata[0] || buf_rerr};
 
   wfec_fifo #(
@@ -358,7 +360,9 @@ module wfec_dmd_demap
       inject_pend_r <= 1'b0;
       beat_r <= '0;
       rd_valid_r <= 1'b0;
+      rd2_valid_r <= 1'b0;
     end else begin
+      rd2_valid_r <= rd_valid_r;
       d1_valid_r <= d1_valid_nxt;
       d2_valid_r <= d2_valid_nxt;
       d3_valid_r <= d3_valid_nxt;
@@ -396,6 +400,7 @@ module wfec_dmd_demap
     wleft_r <= wleft_nxt;
     pad_r <= pad_nxt;
     rd_ch_r <= rd_ch_nxt;
+    rd2_ch_r <= rd_ch_r;
   end
 
 `ifndef SYNTHESIS

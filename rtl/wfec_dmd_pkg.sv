@@ -289,7 +289,7 @@ package wfec_dmd_pkg;
   parameter int unsigned CAR_ANG_W = 16;
   parameter int unsigned CAR_PH_W = 20;
   parameter int unsigned CAR_WB_W = 32;
-  parameter int unsigned CAR_FREQ_W = 26;
+  parameter int unsigned CAR_FREQ_W = 29;
   parameter int unsigned CAR_ACC_W = 28;
   parameter int unsigned CAR_POS_W = 17;
   parameter int unsigned CAR_BLK_W = 10;
