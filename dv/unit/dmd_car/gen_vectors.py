@@ -72,6 +72,10 @@ def plan(rng, count):
         p['gain'] = int(rng.integers(200, 4000))
         page = int(rng.integers(0, 64)) * 4096
         p['addr'] = 0x4000_0000 + page + int(rng.choice([0, 8, 4096 - 8 * int(rng.integers(1, 40))]))
+        if k < len(fixed):
+            # first requests that end exactly at, one short of and one past a 4 KB boundary
+            edge = [15, 16, 17, 1, 2, 0, 31, 8, 15, 16, 1, 3][k]
+            p['addr'] = 0x4000_0000 + page + (4096 - 8 * edge) % 4096
         p['esn0'] = float(rng.choice([-0.5, 3.0, 10.0]))
         p['freq'] = float(rng.uniform(-0.01, 0.01))
         p['amp'] = float(rng.choice([600.0, 4096.0, 12000.0]))

@@ -30,6 +30,11 @@ module tb_wfec_dmd_car;
   logic beat_valid;
   dmd_wr_beat_t beat;
   logic beat_ready;
+  logic beat_random;
+  int pending_beats = 0;
+
+  // the sink takes beats only of requests that it has accepted
+  assign beat_ready = beat_random && pending_beats > 0;
 
   wfec_dmd_car u_car (
       .i_clk         (clk),
@@ -350,6 +355,7 @@ module tb_wfec_dmd_car;
                er_pad[k],
                er_last[k]
                ));
+        pending_beats += int'(req.beats);
         a.burst = b;
         a.index = ch_req[c];
         a.beat  = 0;
@@ -379,6 +385,7 @@ module tb_wfec_dmd_car;
           else fail($sformatf("burst %0d word %0d: err missing", a.burst, k - word_off[a.burst]));
         end
         accepted[0].beat++;
+        pending_beats--;
         if (accepted[0].beat == er_beats[req_off[a.burst]+a.index]) begin
           void'(accepted.pop_front());
           ch_beats_done[b_ch[a.burst]]++;
@@ -408,8 +415,8 @@ module tb_wfec_dmd_car;
   always @(posedge clk) begin
     int slow;
     slow = ((cycle / 3000) % 4 == 2) ? 85 : 20;
-    req_ready  <= rst_n && ($urandom_range(99) >= slow);
-    beat_ready <= rst_n && ($urandom_range(99) >= slow);
+    req_ready   <= rst_n && ($urandom_range(99) >= slow);
+    beat_random <= rst_n && ($urandom_range(99) >= slow);
   end
 
   initial begin
