@@ -92,11 +92,24 @@ def plan(rng, count):
     return bursts
 
 
+def stress(rng, count):
+    """Bursts with a phase point every 16 or 17 symbols, the fit's heaviest load."""
+    bursts = []
+    for k in range(count):
+        bursts.append(dict(uw=32, pl=1, pp=16, ndata=int(rng.integers(400, 800)), ch=k % CHANNELS,
+                           slot=int(rng.integers(0, UW_SLOTS)), gain=2000,
+                           addr=0x4100_0000 + 0x10000 * k, esn0=3.0,
+                           freq=float(rng.uniform(-0.01, 0.01)), amp=4096.0, stop=-1, err=[]))
+    return bursts
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--out', required=True)
     parser.add_argument('--seed', type=int, default=2718)
     parser.add_argument('--bursts', type=int, default=48)
+    parser.add_argument('--stress', action='store_true',
+                        help='short pilot spacing on every channel, for the throughput figure')
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -109,7 +122,7 @@ def main():
     with open(os.path.join(args.out, 'uw.txt'), 'w') as f:
         f.write(f'{flat:0128x}\n')
 
-    bursts = plan(rng, args.bursts)
+    bursts = plan(rng, args.bursts) if not args.stress else stress(rng, args.bursts)
     fb = open(os.path.join(args.out, 'bursts.txt'), 'w')
     fs = open(os.path.join(args.out, 'syms.txt'), 'w')
     fc = open(os.path.join(args.out, 'exp_car.txt'), 'w')

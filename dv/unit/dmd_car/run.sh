@@ -1,15 +1,30 @@
 #!/bin/sh
-# carrier recovery and demapper unit test
-set -e
+# carrier recovery and demapper unit test: random bursts with stalls and stops, then the throughput load
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${BUILD:-$root/build}/dmd_car
 mkdir -p "$build"
-PYTHONPATH=${PYTHONPATH:-$root/dv/model} python3 "$here/gen_vectors.py" --out "$build/vectors"
+export PYTHONPATH=${PYTHONPATH:-$root/dv/model}
+
+python3 "$here/gen_vectors.py" --out "$build/random" || { echo "dmd_car: FAIL (vectors)"; exit 1; }
+python3 "$here/gen_vectors.py" --out "$build/stress" --stress --bursts 32 --seed 99 \
+    || { echo "dmd_car: FAIL (vectors)"; exit 1; }
 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     -f "$root/rtl/wfec_dmd.f" "$here/tb_wfec_dmd_car.sv" \
     --top-module tb_wfec_dmd_car --Mdir "$build/obj" -o sim > "$build/build.log" 2>&1 \
     || { tail -30 "$build/build.log"; echo "dmd_car: FAIL (build)"; exit 1; }
-cd "$root"
-"$build/obj/sim" +vectors="$build/vectors" | tee "$build/sim.log"
-grep -q "^dmd_car: PASS" "$build/sim.log"
+
+cd "$root" || exit 1
+status=0
+"$build/obj/sim" +vectors="$build/random" > "$build/random.log" 2>&1
+grep "^dmd_car\|ERROR" "$build/random.log"
+grep -q "^dmd_car: PASS" "$build/random.log" || status=1
+"$build/obj/sim" +vectors="$build/stress" +send=100 +sink=100 +min_rate=50 > "$build/stress.log" 2>&1
+grep "^dmd_car\|ERROR" "$build/stress.log"
+grep -q "^dmd_car: PASS" "$build/stress.log" || status=1
+if [ $status -eq 0 ]; then
+    echo "dmd_car: all checks passed (random and throughput runs)"
+else
+    echo "dmd_car: FAILED"
+fi
+exit $status

@@ -121,6 +121,11 @@ module tb_wfec_dmd_car;
   int out_injections = 0;
   int unexpected_err_beats = 0;
   int bursts_done = 0;
+  int demand_cycles = 0;
+  int demand_symbols = 0;
+  int send_percent = 60;
+  int sink_percent = 80;
+  int min_rate_percent = 0;
   int cycle = 0;
   int last_progress = 0;
   bit sent_data;
@@ -226,19 +231,23 @@ module tb_wfec_dmd_car;
   task automatic drive();
     int pick;
     int count;
+    int waiting;
     int k;
     trk_valid <= 1'b0;
     stop <= '0;
     count = 0;
-    pick  = -1;
+    pick = -1;
+    waiting = 0;
     for (int c = 0; c < CHANNELS; c++) begin
+      if (ch_state[c] == CH_SEND) waiting++;
       if (ch_state[c] == CH_SEND && car_space[c]) begin
         count++;
         if ($urandom_range(count - 1) == 0) pick = c;
       end
     end
     sent_data <= 1'b0;
-    if (pick >= 0 && $urandom_range(99) < 60) begin
+    if (waiting > 0) demand_cycles++;
+    if (pick >= 0 && $urandom_range(99) < send_percent) begin
       int b;
       b = ch_burst[pick];
       if (b_stop[b] >= 0 && ch_sent[pick] == b_stop[b]) begin
@@ -260,6 +269,7 @@ module tb_wfec_dmd_car;
           ch_data[pick]++;
         end
         ch_sent[pick]++;
+        demand_symbols++;
         if (ch_sent[pick] == b_nsym[b]) ch_state[pick] = CH_WAIT;
       end
     end
@@ -414,7 +424,7 @@ module tb_wfec_dmd_car;
   // dma side with random stalls
   always @(posedge clk) begin
     int slow;
-    slow = ((cycle / 3000) % 4 == 2) ? 85 : 20;
+    slow = ((cycle / 3000) % 4 == 2 && sink_percent < 100) ? 85 : 100 - sink_percent;
     req_ready   <= rst_n && ($urandom_range(99) >= slow);
     beat_random <= rst_n && ($urandom_range(99) >= slow);
   end
@@ -422,6 +432,9 @@ module tb_wfec_dmd_car;
   initial begin
     string dir;
     if (!$value$plusargs("vectors=%s", dir)) dir = "vectors";
+    void'($value$plusargs("send=%d", send_percent));
+    void'($value$plusargs("sink=%d", sink_percent));
+    void'($value$plusargs("min_rate=%d", min_rate_percent));
     load(dir);
     $display("dmd_car: %0d bursts, %0d symbols", n_bursts, sym_i.size());
     for (int c = 0; c < CHANNELS; c++) ch_state[c] = CH_NEXT;
@@ -436,9 +449,10 @@ module tb_wfec_dmd_car;
     rst_n <= 1'b1;
     @(posedge clk);
 
+    // drive at the falling edge, where car_space already shows this cycle's state
     while (1) begin
       int ended;
-      @(posedge clk);
+      @(negedge clk);
       cycle++;
       car_inject_arm <= (cycle == 3000);
       out_inject_arm <= (cycle == 2000);
@@ -488,6 +502,11 @@ module tb_wfec_dmd_car;
     $display(
         "dmd_car: %0d bursts (%0d stopped), %0d symbols, %0d requests, %0d beats checked, %0d cycles",
         bursts_done, stops_done, checked_syms, checked_reqs, checked_beats, cycle);
+    $display("dmd_car: %0d symbols in %0d cycles with a symbol waiting, %0d.%03d symbols a cycle",
+             demand_symbols, demand_cycles, demand_symbols / demand_cycles,
+             (1000 * longint'(demand_symbols) / demand_cycles) % 1000);
+    if (100 * demand_symbols < min_rate_percent * demand_cycles)
+      fail($sformatf("input rate below %0d symbols per 100 cycles", min_rate_percent));
     if (errors == 0) $display("dmd_car: PASS");
     else $display("dmd_car: FAIL, %0d errors", errors);
     $finish;
