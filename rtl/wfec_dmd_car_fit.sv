@@ -43,7 +43,8 @@ module wfec_dmd_car_fit
     F_REC,
     F_REC2,
     F_STATE,
-    F_PUSH
+    F_PUSH,
+    F_WAIT
   } fit_state_e;
 
   typedef logic [CAR_N_CAP:0][GAIN_TAB_W-1:0] gain_table_t;
@@ -88,6 +89,7 @@ module wfec_dmd_car_fit
 
   fit_state_e state_r, state_nxt;
   fit_state_e ret_r, ret_nxt;
+  fit_state_e wait_ret_r, wait_ret_nxt;
 
   // per-channel fit state
   logic [CAR_PH_W-1:0] th_r[CHANNELS];
@@ -165,6 +167,16 @@ module wfec_dmd_car_fit
   logic signed [CAR_PH_W+GAIN_TAB_W:0] alpha_prod;
   logic signed [CAR_PH_W+GAIN_TAB_W:0] beta_prod;
   logic signed [CAR_WB_W+CAR_RS_W:0] freq_prod;
+
+  // every product is registered, so its consumer runs a cycle after the operands settle
+  logic signed [SD_W+17:0] sd_prod_r;
+  logic signed [NS_W+18:0] ns_prod_r;
+  logic signed [CAR_FREQ_W+8:0] lead_prod_r;
+  logic signed [CAR_FREQ_W+13:0] spacing_prod_r;
+  logic signed [2*CAR_SUM_W-1:0] pair_prod_r;
+  logic signed [CAR_PH_W+GAIN_TAB_W:0] alpha_prod_r;
+  logic signed [CAR_PH_W+GAIN_TAB_W:0] beta_prod_r;
+  logic signed [CAR_WB_W+CAR_RS_W:0] freq_prod_r;
   logic [CAR_PH_W-1:0] pred;
   logic wide_p;
   logic hold;
@@ -292,6 +304,7 @@ module wfec_dmd_car_fit
     hold_nxt = hold_r;
     push_nxt = push_r;
     push_ret_nxt = push_ret_r;
+    wait_ret_nxt = wait_ret_r;
     o_point_pop = 1'b0;
     o_state_valid = 1'b0;
 
@@ -342,18 +355,19 @@ module wfec_dmd_car_fit
           ns_nxt[ch]  = ns_r[ch] + d_weighted;
           err_nxt[ch] = err_r[ch] || ev_r.err;
         end
-        state_nxt = ev_r.seg_last ? F_UWFIN : F_IDLE;
+        wait_ret_nxt = F_UWFIN;
+        state_nxt = ev_r.seg_last ? F_WAIT : F_IDLE;
       end
 
       F_UWFIN: begin
-        uwth_nxt = {s0_r[ch], 4'd0} + CAR_PH_W'((sd_prod + (1 <<< 11)) >>> 12);
-        uwfreq_nxt = CAR_FREQ_W'((ns_prod + (1 <<< 7)) >>> 8);
+        uwth_nxt = {s0_r[ch], 4'd0} + CAR_PH_W'((sd_prod_r + (1 <<< 11)) >>> 12);
+        uwfreq_nxt = CAR_FREQ_W'((ns_prod_r + (1 <<< 7)) >>> 8);
         rem_nxt = '0;
         quo_nxt = '0;
         bit_nxt = 5'(DIV_NUM_W - 1);
         if (no_pilots || ahead == 2'd0) begin
-          push_nxt.th = {s0_r[ch], 4'd0} + CAR_PH_W'((sd_prod + (1 <<< 11)) >>> 12);
-          push_nxt.freq = CAR_FREQ_W'((ns_prod + (1 <<< 7)) >>> 8);
+          push_nxt.th = {s0_r[ch], 4'd0} + CAR_PH_W'((sd_prod_r + (1 <<< 11)) >>> 12);
+          push_nxt.freq = CAR_FREQ_W'((ns_prod_r + (1 <<< 7)) >>> 8);
           push_nxt.centre = CAR_POS_W'(uw_len) - 1'b1;
           push_nxt.err = err_r[ch];
           push_nxt.final_state = no_pilots;
@@ -377,8 +391,8 @@ module wfec_dmd_car_fit
       end
 
       F_INIT: begin
-        th_nxt[ch] = uwth_r + CAR_PH_W'((lead_prod + (1 <<< 8)) >>> 9);
-        wb_nxt[ch] = CAR_WB_W'((spacing_prod + (1 <<< 7)) >>> 8);
+        th_nxt[ch] = uwth_r + CAR_PH_W'((lead_prod_r + (1 <<< 8)) >>> 9);
+        wb_nxt[ch] = CAR_WB_W'((spacing_prod_r + (1 <<< 7)) >>> 8);
         rs_nxt[ch] = CAR_RS_W'(quo_r);
         cblk_nxt[ch] = CAR_POS_W'({uw_len, 1'b0}) - CAR_POS_W'(pl) - 1'b1;
         pre_nxt[ch] = '0;
@@ -414,16 +428,20 @@ module wfec_dmd_car_fit
       end
 
       // P += B(j) conj(B(j-1)), one product a cycle
+      // P += B(j) conj(B(j-1)), each product added a cycle after it is formed
       F_PAIR: begin
-        if (step_r[1])
-          pim_nxt[ch] = step_r[0] ? pim_r[ch] - CAR_PAIR_W'(pair_prod) :
-            pim_r[ch] + CAR_PAIR_W'(pair_prod);
-        else pre_nxt[ch] = pre_r[ch] + CAR_PAIR_W'(pair_prod);
+        unique case (step_r)
+          4'd1: pre_nxt[ch] = pre_r[ch] + CAR_PAIR_W'(pair_prod_r);
+          4'd2: pre_nxt[ch] = pre_r[ch] + CAR_PAIR_W'(pair_prod_r);
+          4'd3: pim_nxt[ch] = pim_r[ch] + CAR_PAIR_W'(pair_prod_r);
+          4'd4: pim_nxt[ch] = pim_r[ch] - CAR_PAIR_W'(pair_prod_r);
+          default: ;
+        endcase
         step_nxt = step_r + 1'b1;
-        if (step_r == 4'd3) begin
+        if (step_r == 4'd4) begin
           step_nxt = '0;
           nre_nxt = pre_r[ch];
-          nim_nxt = pim_r[ch] - CAR_PAIR_W'(pair_prod);
+          nim_nxt = pim_r[ch] - CAR_PAIR_W'(pair_prod_r);
           bre_nxt[ch] = ev_r.re;
           bim_nxt[ch] = ev_r.im;
           state_nxt = hold_r ? F_IDLE : F_NORM;
@@ -454,20 +472,24 @@ module wfec_dmd_car_fit
       F_REC: begin
         pr_nxt = pred;
         e_nxt = $signed({angle, 4'd0} - pred);
-        state_nxt = F_REC2;
+        wait_ret_nxt = F_REC2;
+        state_nxt = F_WAIT;
       end
 
       F_REC2: begin
-        th_nxt[ch] = pr_r + CAR_PH_W'((alpha_prod + (1 <<< 14)) >>> 15);
-        wb_nxt[ch] = wb_r[ch] + CAR_WB_W'((beta_prod + (1 <<< 14)) >>> 15);
+        th_nxt[ch] = pr_r + CAR_PH_W'((alpha_prod_r + (1 <<< 14)) >>> 15);
+        wb_nxt[ch] = wb_r[ch] + CAR_WB_W'((beta_prod_r + (1 <<< 14)) >>> 15);
         rec_nxt = rec_r + 1'b1;
         state_nxt = F_REC;
-        if (!rec_batch_r || rec_r == ev_r.blk) state_nxt = F_STATE;
+        if (!rec_batch_r || rec_r == ev_r.blk) begin
+          wait_ret_nxt = F_STATE;
+          state_nxt = F_WAIT;
+        end
       end
 
       F_STATE: begin
         push_nxt.th = th_r[ch];
-        push_nxt.freq = CAR_FREQ_W'((freq_prod + (1 <<< 15)) >>> 16);
+        push_nxt.freq = CAR_FREQ_W'((freq_prod_r + (1 <<< 15)) >>> 16);
         push_nxt.centre = cblk_r[ch];
         push_nxt.err = err_r[ch];
         push_nxt.final_state = ev_r.blk_last;
@@ -479,6 +501,8 @@ module wfec_dmd_car_fit
         o_state_valid = 1'b1;
         if (i_state_ready[ch]) state_nxt = push_ret_r;
       end
+
+      F_WAIT: state_nxt = wait_ret_r;
 
       default: state_nxt = F_IDLE;
     endcase
@@ -512,11 +536,13 @@ module wfec_dmd_car_fit
     if (!i_rst_n) begin
       state_r <= F_IDLE;
       ret_r <= F_IDLE;
+      wait_ret_r <= F_IDLE;
       push_ret_r <= F_IDLE;
       ev_r <= '0;
     end else begin
       state_r <= state_nxt;
       ret_r <= ret_nxt;
+      wait_ret_r <= wait_ret_nxt;
       push_ret_r <= push_ret_nxt;
       ev_r <= ev_nxt;
     end
@@ -555,6 +581,14 @@ module wfec_dmd_car_fit
     nim_r <= nim_nxt;
     hold_r <= hold_nxt;
     push_r <= push_nxt;
+    sd_prod_r <= sd_prod;
+    ns_prod_r <= ns_prod;
+    lead_prod_r <= lead_prod;
+    spacing_prod_r <= spacing_prod;
+    pair_prod_r <= pair_prod;
+    alpha_prod_r <= alpha_prod;
+    beta_prod_r <= beta_prod;
+    freq_prod_r <= freq_prod;
   end
 
 `ifndef SYNTHESIS

@@ -62,6 +62,12 @@ module wfec_dmd_car_out
   logic signed [CAR_FREQ_W-1:0] p_freq_r, p_freq_nxt;
   logic signed [CAR_POS_W+1:0] p_dist_r, p_dist_nxt;
   logic p_err_r, p_err_nxt;
+  logic q_valid_r;
+  logic [CH_W-1:0] q_ch_r;
+  logic [CAR_PH_W-1:0] q_th_r;
+  logic signed [CAR_FREQ_W-1:0] q_freq_r;
+  logic [CAR_ACC_W:0] q_dist_r;
+  logic q_err_r;
 
   // derotation pipeline, two cycles of store read then products
   logic s1_valid_r;
@@ -148,7 +154,7 @@ module wfec_dmd_car_out
     prep_pick = 1'b0;
     prep_ch   = '0;
     for (int c = CHANNELS - 1; c >= 0; c--) begin
-      if (run_r[c] && !ready_r[c] && qcnt_r[c] != '0 && !i_stop[c] && !p_valid_r) begin
+      if (run_r[c] && !ready_r[c] && qcnt_r[c] != '0 && !i_stop[c] && !p_valid_r && !q_valid_r) begin
         prep_pick = 1'b1;
         prep_ch   = CH_W'(c);
       end
@@ -160,7 +166,7 @@ module wfec_dmd_car_out
 
   // phase at the group's first symbol
   assign dist_prod = p_freq_r * p_dist_r;
-  assign phase_sum = {p_th_r, 9'd0} + dist_prod[CAR_ACC_W:0];
+  assign phase_sum = {q_th_r, 9'd0} + q_dist_r;
   assign group_phase = phase_sum[CAR_ACC_W:1];
   assign unused_dist = ^{dist_prod[CAR_FREQ_W+CAR_POS_W+2:CAR_ACC_W+1], phase_sum[0]};
 
@@ -200,11 +206,11 @@ module wfec_dmd_car_out
       if (i_written[c]) avail_nxt[c] = avail_nxt[c] + 1'b1;
     end
 
-    if (p_valid_r && !i_stop[p_ch_r]) begin
-      ready_nxt[p_ch_r] = 1'b1;
-      ph_nxt[p_ch_r] = group_phase;
-      freq_nxt[p_ch_r] = p_freq_r;
-      serr_nxt[p_ch_r] = p_err_r;
+    if (q_valid_r && !i_stop[q_ch_r]) begin
+      ready_nxt[q_ch_r] = 1'b1;
+      ph_nxt[q_ch_r] = group_phase;
+      freq_nxt[q_ch_r] = q_freq_r;
+      serr_nxt[q_ch_r] = q_err_r;
     end
 
     if (issue) begin
@@ -317,6 +323,7 @@ module wfec_dmd_car_out
       ready_r <= '0;
       rr_r <= '0;
       p_valid_r <= 1'b0;
+      q_valid_r <= 1'b0;
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
@@ -333,6 +340,7 @@ module wfec_dmd_car_out
       ready_r <= ready_nxt;
       rr_r <= rr_nxt;
       p_valid_r <= p_valid_nxt;
+      q_valid_r <= p_valid_r && !i_stop[p_ch_r];
     end
   end
 
@@ -349,6 +357,11 @@ module wfec_dmd_car_out
     p_freq_r <= p_freq_nxt;
     p_dist_r <= p_dist_nxt;
     p_err_r <= p_err_nxt;
+    q_ch_r <= p_ch_r;
+    q_th_r <= p_th_r;
+    q_freq_r <= p_freq_r;
+    q_dist_r <= dist_prod[CAR_ACC_W:0];
+    q_err_r <= p_err_r;
     s1_ch_r <= issue_ch;
     s1_k_r <= issue_k;
     s1_err_r <= serr_r[issue_ch];
