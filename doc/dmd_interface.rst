@@ -216,9 +216,23 @@ UW and pilot symbols are not stored. ``car_space[ch]`` is high when the
 channel's store holds fewer than 512 data symbols or the channel's next symbol
 is a UW or pilot symbol, so the pilot block that completes a look-ahead is
 always taken. It is low from the burst's last symbol until its last data symbol
-has left on ``car_sym``, so the next burst of the channel never meets the tail
-of the previous one. With ``L`` chosen as above, ``(L + 1) * Pp <= 512`` and a
-burst never waits for space that only its own release could free.
+has been read from the store, so the next burst of the channel never meets the
+tail of the previous one. It is also low on every channel while the queue of
+phase points waiting for the fit holds more than five points. With ``L`` chosen
+as above, ``(L + 1) * Pp <= 512`` and a burst never waits for space that only
+its own release could free.
+
+The unit keeps ``w(j)`` modulo ``2**29``. Because ``2 t - C`` is an integer,
+this leaves every phase ``ph`` unchanged.
+
+Throughput
+~~~~~~~~~~
+
+The derotator reads one stored symbol a cycle. The fit takes 17 cycles for a
+UW segment, about 20 cycles for a pilot block after ``m0`` and up to 45 cycles
+more for the burst's last UW segment and its block ``m0``. With a phase point
+every 16 or 17 symbols on all eight channels and no stall downstream, the unit
+takes 0.74 symbols a cycle, three times the real-time rate of 0.25.
 
 Errors and stop
 ~~~~~~~~~~~~~~~
@@ -230,9 +244,10 @@ state ``m(g)`` was built from arrived with ``err``. The symbol store is a
 next store write.
 
 ``stop[ch]`` ends the channel's burst at once. Stored symbols of the channel,
-symbols in the derotation pipeline and a symbol arriving in the same cycle are
-dropped, and the fit state is cleared. The channel's next symbol starts a new
-burst.
+symbols already read for derotation but not yet sent, and a symbol arriving in
+the same cycle are dropped, and the fit state is cleared. No ``car_sym`` of the
+channel is valid in the cycle of the stop. The channel's next symbol starts a
+new burst.
 
 LLRs and output
 ---------------
@@ -279,14 +294,16 @@ field          value
 
 A request is offered on ``dmap_req`` once all of its words are in the output
 buffer. Its beats follow on ``dmap_beat`` in address order, and the beats of
-one request are all sent before those of the next. Requests of one channel are
+one request are all sent before those of the next. Beats can be offered before
+their request has been accepted, so the DMA takes them in request order. Requests of one channel are
 offered in address order. Requests of different channels are offered in the
 order in which their last words were completed, and the model treats that
 order as free.
 
 The output buffer holds 32 words per channel (``GRP_OUT``), two requests of 16
-beats. ``demap_space`` is low while any channel has fewer than two free words,
-so a stalled channel holds back all channels.
+beats. A word stays in it until its beat has been read. ``demap_space`` is low
+while any channel holds more than 30 words, so a stalled channel holds back
+all channels. An armed injection is taken by the next word written.
 
 ``stop[ch]`` discards the channel's partial word and every completed word that
 no offered request covers. Requests already offered are sent in full with their
