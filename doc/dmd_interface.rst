@@ -228,9 +228,9 @@ this leaves every phase ``ph`` unchanged.
 Throughput
 ~~~~~~~~~~
 
-The derotator reads one stored symbol a cycle. The fit takes 17 cycles for a
-UW segment, about 20 cycles for a pilot block after ``m0`` and up to 45 cycles
-more for the burst's last UW segment and its block ``m0``. With a phase point
+The derotator reads one stored symbol a cycle. The fit takes 16 cycles for a
+UW segment and 22 for a pilot block after block ``m0``. The burst's last UW
+segment takes up to 47 cycles and block ``m0`` up to 74. With a phase point
 every 16 or 17 symbols on all eight channels and no stall downstream, the unit
 takes 0.74 symbols a cycle, three times the real-time rate of 0.25.
 
