@@ -218,7 +218,9 @@ is a UW or pilot symbol, so the pilot block that completes a look-ahead is
 always taken. It is low from the burst's last symbol until its last data symbol
 has been read from the store, so the next burst of the channel never meets the
 tail of the previous one. It is also low on every channel while the queue of
-phase points waiting for the fit holds more than five points. With ``L`` chosen
+phase points waiting for the fit holds more than five points. Between bursts
+it stays low until no symbol or phase point of the previous burst, finished or
+stopped, is left in the unit. With ``L`` chosen
 as above, ``(L + 1) * Pp <= 512`` and a burst never waits for space that only
 its own release could free.
 

@@ -35,6 +35,7 @@ module wfec_dmd_car
   logic [CHANNELS-1:0] written;
   logic [CHANNELS-1:0] release_sym;
   logic [CHANNELS-1:0] done;
+  logic [CHANNELS-1:0] pending;
   logic point_valid;
   car_point_t point;
   logic point_pop;
@@ -63,6 +64,7 @@ module wfec_dmd_car
       .o_written     (written),
       .i_release     (release_sym),
       .i_done        (done),
+      .i_pending     (pending),
       .o_point_valid (point_valid),
       .o_point       (point),
       .i_point_pop   (point_pop),
@@ -116,6 +118,7 @@ module wfec_dmd_car
       .i_written    (written),
       .o_release    (release_sym),
       .o_done       (done),
+      .o_pending    (pending),
       .o_store_re   (store_re),
       .o_store_raddr(store_raddr),
       .i_store_rdata(store_rdata),

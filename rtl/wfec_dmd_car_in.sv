@@ -21,6 +21,7 @@ module wfec_dmd_car_in
     output logic [      CHANNELS-1:0] o_written,
     input  logic [      CHANNELS-1:0] i_release,
     input  logic [      CHANNELS-1:0] i_done,
+    input  logic [      CHANNELS-1:0] i_pending,
 
     output logic       o_point_valid,
     output car_point_t o_point,
@@ -45,6 +46,7 @@ module wfec_dmd_car_in
   car_par_t [CHANNELS-1:0] par_r, par_nxt;
   logic [CHANNELS-1:0][COUNT_W-1:0] count_r, count_nxt;
   logic [CHANNELS-1:0][SSTORE_AW-1:0] wptr_r, wptr_nxt;
+  logic [CHANNELS-1:0][POINT_CW-1:0] points_r;
 
   // decode stage
   logic a_valid_r, a_valid_nxt;
@@ -318,6 +320,18 @@ module wfec_dmd_car_in
 
   assign o_point_valid = !point_empty;
 
+  // points of each channel still queued for the fit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      points_r <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        points_r[c] <= points_r[c] + POINT_CW'(point_push && b_ch_r == CH_W'(c)) -
+            POINT_CW'(i_point_pop && o_point.ch == CH_W'(c));
+      end
+    end
+  end
+
   // two points can still be in the decode and correlation stages
   assign point_busy = 32'(point_count) + 3 > POINT_DEPTH;
 
@@ -329,6 +343,8 @@ module wfec_dmd_car_in
           ((cnt_r[c] == par_r[c].pp - 1'b1) && (par_r[c].pl != '0) && (left_r[c] != NDATA_W'(1)));
       o_car_space[c] = !drain_r[c] && !point_busy &&
           (next_known || (count_r[c] < COUNT_W'(SSTORE_DEPTH)));
+      // a new burst waits until nothing of the previous one is left in the unit
+      if (!busy_r[c] && (i_pending[c] || points_r[c] != '0)) o_car_space[c] = 1'b0;
     end
   end
 

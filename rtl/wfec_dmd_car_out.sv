@@ -15,6 +15,7 @@ module wfec_dmd_car_out
     input logic [CHANNELS-1:0] i_written,
     output logic [CHANNELS-1:0] o_release,
     output logic [CHANNELS-1:0] o_done,
+    output logic [CHANNELS-1:0] o_pending,
 
     output logic                      o_store_re,
     output logic [CH_W+SSTORE_AW-1:0] o_store_raddr,
@@ -114,6 +115,7 @@ module wfec_dmd_car_out
   logic out_pop;
   logic out_stale;
   logic [2:0] in_flight;
+  logic [3:0] pending_r[CHANNELS];
 
   logic advance;
   logic issue;
@@ -312,6 +314,22 @@ module wfec_dmd_car_out
   assign o_car_sym = out_head.sym;
   assign out_pop = !out_empty && (out_stale || i_demap_space);
 
+  // symbols read and not yet sent or dropped, per channel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) pending_r[c] <= '0;
+    end else begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        pending_r[c] <= pending_r[c] + 4'(issue && issue_ch == CH_W'(c)) -
+            4'(out_pop && out_head.sym.ch == CH_W'(c));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) o_pending[c] = (pending_r[c] != '0);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < CHANNELS; c++) begin
@@ -398,6 +416,9 @@ module wfec_dmd_car_out
         run_r[c] && ready_r[c] |-> qcnt_r[c] != '0);
   end
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_valid_r |-> !out_full || out_pop);
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_pending
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pending_r[c]) <= OUT_DEPTH + 4);
+  end
 `endif
 
 endmodule

@@ -83,8 +83,8 @@ def plan(rng, count):
         p['err'] = []
         bursts.append(p)
     # stops and err flags on chosen bursts
-    for k in range(len(fixed), count, 7):
-        bursts[k]['stop'] = int(rng.integers(10, 600))
+    for k in range(len(fixed), count, 4):
+        bursts[k]['stop'] = int(rng.integers(1, 700))
     for k in range(len(fixed) + 3, count, 9):
         bursts[k]['err'] = [(1, int(rng.integers(0, 60)))]
     for k in range(len(fixed) + 5, count, 11):

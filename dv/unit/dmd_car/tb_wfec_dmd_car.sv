@@ -3,7 +3,7 @@ module tb_wfec_dmd_car;
 
   localparam int unsigned MAX_BURSTS = 256;
   localparam int unsigned TIMEOUT = 400000;
-  localparam int unsigned STOP_DRAIN = 400;
+  localparam int unsigned STOP_QUIET = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -253,7 +253,7 @@ module tb_wfec_dmd_car;
       if (b_stop[b] >= 0 && ch_sent[pick] == b_stop[b]) begin
         stop[pick] <= 1'b1;
         ch_state[pick] = CH_DRAIN;
-        ch_wait[pick]  = STOP_DRAIN;
+        ch_wait[pick]  = 0;
         stops_done++;
       end else begin
         k = sym_off[b] + ch_sent[pick];
@@ -471,9 +471,12 @@ module tb_wfec_dmd_car;
               ch_state[c] = CH_NEXT;
             end
           end
+          // the next burst follows as soon as the stopped one shows no more requests,
+          // while its symbols may still be inside the unit
           CH_DRAIN: begin
-            ch_wait[c]--;
-            if (ch_wait[c] <= 0) begin
+            ch_wait[c]++;
+            if ((req_valid && int'(req.ch) == c) || ch_beats_done[c] != ch_req[c]) ch_wait[c] = 0;
+            if (ch_wait[c] >= STOP_QUIET) begin
               if (ch_beats_done[c] != ch_req[c]) fail($sformatf("burst %0d: beats missing", b));
               bursts_done++;
               ch_state[c] = CH_NEXT;
