@@ -70,6 +70,7 @@ module wfec_dmd_ctrl_fetch
     logic parity;
     logic [1:0] resp;
     logic reported;
+    logic [CHECK_W-1:0] check;
     logic [TAG_W-1:0] tag;
   } entry_t;
 
@@ -100,9 +101,9 @@ module wfec_dmd_ctrl_fetch
   logic head_pop;
   logic head_abort;
 
-  desc_t head_desc;
+  logic [3:0][31:0] head_desc;
   logic [CH_W-1:0] head_ch;
-  logic [CHECK_W-1:0] check_fail;
+  logic [CHECK_W-1:0] arrive_check;
   logic [UW_LEN_W-1:0] head_uw_len;
   logic conv_start;
   logic conv_busy;
@@ -144,7 +145,7 @@ module wfec_dmd_ctrl_fetch
   assign beat_keep = i_beat_valid && discard_r == '0;
 
   // head descriptor
-  assign head_desc = desc_r[head_ptr_r];
+  assign head_desc = desc_r[head_ptr_r][3:0];
   assign head_ch = head_desc[0][D0_CH_LSB+:CH_W];
   assign head_abort = entry_r[head_ptr_r].aborted ||
                       (i_abort_valid && i_abort_tag == entry_r[head_ptr_r].tag && !entry_r[head_ptr_r].reported);
@@ -158,31 +159,43 @@ module wfec_dmd_ctrl_fetch
   end
 
   // descriptor checks, the lowest failing number wins
-  always_comb begin
+  function automatic logic [CHECK_W-1:0] check_of(
+      input logic [31:0] word0, input logic [31:0] word2, input logic [2:0] address_low,
+      input logic reserved_words, input logic [CHANNELS-1:0] ch_enable,
+      input logic [UW_SLOTS-1:0] uw_written);
     logic [W_W-1:0] w;
     logic [PL_W-1:0] pl;
     logic [PP_W-1:0] pp;
     logic [NDATA_W-1:0] ndata;
-    w = head_desc[0][D0_W_LSB+:W_W];
-    pl = head_desc[0][D0_PL_LSB+:PL_W];
-    pp = head_desc[0][D0_PP_LSB+:PP_W];
-    ndata = head_desc[2][D2_NDATA_LSB+:NDATA_W];
-    check_fail = '0;
-    if (head_desc[3][2:0] != '0) check_fail = CHECK_W'(8);
+    w = word0[D0_W_LSB+:W_W];
+    pl = word0[D0_PL_LSB+:PL_W];
+    pp = word0[D0_PP_LSB+:PP_W];
+    ndata = word2[D2_NDATA_LSB+:NDATA_W];
+    check_of = '0;
+    if (address_low != '0) check_of = CHECK_W'(8);
     if (pl > PL_W'(PL_MAX) || (pl != '0 && (pp < PP_W'(PP_MIN) || pp > PP_W'(PP_MAX)))) begin
-      check_fail = CHECK_W'(7);
+      check_of = CHECK_W'(7);
     end
-    if (ndata < NDATA_W'(NDATA_MIN) || ndata > NDATA_W'(NDATA_MAX)) check_fail = CHECK_W'(6);
-    if (!i_uw_written[head_desc[0][D0_UW_IDX_LSB+:UW_IDX_W]]) check_fail = CHECK_W'(5);
-    if (head_desc[0][D0_UW_LEN_LSB+:2] == 2'd3) check_fail = CHECK_W'(4);
-    if (w > W_W'(W_MAX)) check_fail = CHECK_W'(3);
-    if (!i_ch_enable[head_ch]) check_fail = CHECK_W'(2);
-    if (head_desc[0][3] || head_desc[0][31:29] != '0 || head_desc[2][15:14] != '0 ||
-        head_desc[7:4] != '0 || (pl == '0 && pp != '0) ||
-        (!head_desc[0][D0_GAIN_FIXED] && head_desc[2][D2_GAIN_LSB+:GAIN_W] != '0)) begin
-      check_fail = CHECK_W'(1);
+    if (ndata < NDATA_W'(NDATA_MIN) || ndata > NDATA_W'(NDATA_MAX)) check_of = CHECK_W'(6);
+    if (!uw_written[word0[D0_UW_IDX_LSB+:UW_IDX_W]]) check_of = CHECK_W'(5);
+    if (word0[D0_UW_LEN_LSB+:2] == 2'd3) check_of = CHECK_W'(4);
+    if (w > W_W'(W_MAX)) check_of = CHECK_W'(3);
+    if (!ch_enable[word0[D0_CH_LSB+:CH_W]]) check_of = CHECK_W'(2);
+    if (word0[3] || word0[31:29] != '0 || word2[15:14] != '0 || reserved_words ||
+        (pl == '0 && pp != '0) || (!word0[D0_GAIN_FIXED] && word2[D2_GAIN_LSB+:GAIN_W] != '0)) begin
+      check_of = CHECK_W'(1);
     end
-  end
+  endfunction
+
+  // a descriptor is checked in the cycle of its last beat, which carries words 6 and 7
+  assign arrive_check = check_of(
+      desc_r[fill_ptr_r][0],
+      desc_r[fill_ptr_r][2],
+      desc_r[fill_ptr_r][3][2:0],
+      desc_r[fill_ptr_r][5:4] != '0 || i_beat_data != '0,
+      i_ch_enable,
+      i_uw_written
+  );
 
   wfec_dmd_ctrl_conv u_conv (
       .i_clk       (i_clk),
@@ -222,13 +235,15 @@ module wfec_dmd_ctrl_fetch
     o_burst.deadline = conv_deadline;
   end
 
-  // entries that report without reaching the head: aborted or failed reads
+  // entries that report without reaching the head: failed reads, failed checks, aborts
   always_comb begin
     early = '0;
     for (int k = 0; k < PREFETCH; k++) begin
-      early[k] = 32'(k) < 32'(count_r) && entry_r[head_ptr_r+QW'(k)].ready &&
-                 !entry_r[head_ptr_r+QW'(k)].reported && (entry_r[head_ptr_r+QW'(k)].aborted ||
-                 entry_r[head_ptr_r+QW'(k)].err || entry_r[head_ptr_r+QW'(k)].parity) &&
+      logic [QW-1:0] slot;
+      slot = head_ptr_r + QW'(k);
+      early[k] = 32'(k) < 32'(count_r) && entry_r[slot].ready && !entry_r[slot].reported &&
+                 (entry_r[slot].aborted || entry_r[slot].err || entry_r[slot].parity ||
+                  entry_r[slot].check != '0 || !i_ch_enable[desc_r[slot][0][D0_CH_LSB+:CH_W]]) &&
                  !(k == 0 && head_state_r != HEAD_IDLE);
     end
     early_any  = early != '0;
@@ -295,6 +310,10 @@ module wfec_dmd_ctrl_fetch
         end
       end
       if (i_beat_last) begin
+        if (!entry_r[fill_ptr_r].aborted && !entry_nxt[fill_ptr_r].err &&
+            !entry_nxt[fill_ptr_r].parity) begin
+          entry_nxt[fill_ptr_r].check = arrive_check;
+        end
         entry_nxt[fill_ptr_r].ready = 1'b1;
         fill_ptr_nxt = bump(fill_ptr_r);
         beat_nxt = '0;
@@ -308,7 +327,8 @@ module wfec_dmd_ctrl_fetch
           abort_slot = head_ptr_r + QW'(k);
           if (entry_r[abort_slot].tag == i_abort_tag && !entry_r[abort_slot].reported &&
               !entry_r[abort_slot].aborted && !entry_r[abort_slot].err &&
-              !entry_r[abort_slot].parity && !(k == 0 && head_state_r == HEAD_REPORT)) begin
+              !entry_r[abort_slot].parity && entry_r[abort_slot].check == '0 &&
+              !(k == 0 && head_state_r == HEAD_REPORT)) begin
             o_abort_hit = 1'b1;
             entry_nxt[abort_slot].aborted = 1'b1;
           end
@@ -322,13 +342,7 @@ module wfec_dmd_ctrl_fetch
         if (count_r != '0 && entry_r[head_ptr_r].ready) begin
           if (entry_r[head_ptr_r].reported) begin
             head_pop = 1'b1;
-          end else if (entry_r[head_ptr_r].aborted || entry_r[head_ptr_r].err || entry_r[head_ptr_r].parity) begin
-            // left to the early report path
-          end else if (check_fail != '0) begin
-            head_rpt_nxt =
-                short_report(entry_r[head_ptr_r].tag, head_ch, ST_ILLEGAL, 8'(check_fail));
-            head_state_nxt = HEAD_REPORT;
-          end else if (!conv_busy) begin
+          end else if (!early[0] && !conv_busy) begin
             conv_start = 1'b1;
             head_state_nxt = HEAD_CONVERT;
           end
@@ -380,10 +394,7 @@ module wfec_dmd_ctrl_fetch
       end else if (early_any) begin
         rpt_valid_nxt = 1'b1;
         entry_nxt[early_slot].reported = 1'b1;
-        if (entry_r[early_slot].aborted) begin
-          rpt_nxt = short_report(entry_r[early_slot].tag, desc_r[early_slot][0][D0_CH_LSB+:CH_W],
-                                 ST_ABORT, 8'd0);
-        end else if (entry_r[early_slot].err) begin
+        if (entry_r[early_slot].err) begin
           rpt_nxt = short_report(
             entry_r[early_slot].tag,
             desc_r[early_slot][0][D0_CH_LSB+:CH_W],
@@ -392,9 +403,19 @@ module wfec_dmd_ctrl_fetch
               2'd0, entry_r[early_slot].resp, 4'd0
             }
           );
-        end else begin
+        end else if (entry_r[early_slot].parity) begin
           rpt_nxt = short_report(entry_r[early_slot].tag, desc_r[early_slot][0][D0_CH_LSB+:CH_W],
                                  ST_PARITY, 8'd3);
+        end else if (entry_r[early_slot].check != '0) begin
+          rpt_nxt = short_report(
+            entry_r[early_slot].tag,
+            desc_r[early_slot][0][D0_CH_LSB+:CH_W],
+            ST_ILLEGAL,
+            8'(entry_r[early_slot].check)
+          );
+        end else begin
+          rpt_nxt = short_report(entry_r[early_slot].tag, desc_r[early_slot][0][D0_CH_LSB+:CH_W],
+                                 ST_ABORT, 8'd0);
         end
       end
     end
@@ -486,6 +507,35 @@ module wfec_dmd_ctrl_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> reads_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_dispatch != '0 |-> (o_dispatch & i_slot_free) == o_dispatch);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   beat_keep && i_beat_last |-> 32'(beat_r) == DESC_BYTES / AXI_SW - 1);
+
+  // a failed entry is never converted or dispatched
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   conv_start |-> entry_r[head_ptr_r].check == '0 && i_ch_enable[head_ch]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_dispatch != '0 |-> entry_r[head_ptr_r].check == '0);
+
+  // a failed entry loads the report register within PREFETCH chances, one for each older entry
+  // and its own, whatever the head waits for
+  logic [PREFETCH-1:0][QCW-1:0] passed_r;
+  logic load_chance;
+  assign load_chance = !rpt_valid_r || i_rpt_ready;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < PREFETCH; s++) begin
+      if (!i_rst_n || i_flush || !entry_r[s].ready || entry_r[s].reported) begin
+        passed_r[s] <= '0;
+      end else if (entry_r[s].check != '0 && load_chance && !entry_nxt[s].reported) begin
+        passed_r[s] <= passed_r[s] + QCW'(1);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < PREFETCH; s++) begin : g_bound
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(passed_r[s]) < PREFETCH);
+  end
 `endif
 
 endmodule

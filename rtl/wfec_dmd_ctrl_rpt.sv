@@ -205,6 +205,20 @@ module wfec_dmd_ctrl_rpt
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> !queue_empty);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid_r |-> !wr_wait_r);
+
+  // a waiting source is taken before any other source is taken twice
+  logic [SOURCES-1:0][SRC_W:0] skipped_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SOURCES; s++) begin
+      if (!i_rst_n || !i_valid[s] || o_ready[s]) skipped_r[s] <= '0;
+      else if (push) skipped_r[s] <= skipped_r[s] + (SRC_W + 1)'(1);
+    end
+  end
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_fair
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(skipped_r[s]) < SOURCES);
+  end
 `endif
 
 endmodule
