@@ -48,8 +48,8 @@ module wfec_dmd_ctrl_conv
   logic [TIME_W-1:0] factor_r, factor_nxt;
   logic [TIME_W-1:0] product_r, product_nxt;
 
-  logic signed [NUM_W-1:0] offset;
-  logic signed [NUM_W-1:0] when;
+  logic signed [TB_W-1:0] offset;
+  logic [TB_W-1:0] distance;
   logic signed [NUM_W-1:0] numer;
   logic [REM_W-1:0] trial;
   logic [QUOT_W-1:0] edge_min;
@@ -57,9 +57,11 @@ module wfec_dmd_ctrl_conv
   logic [SIDX_W-1:0] span;
 
   // start time widened around the present time, then measured from sample 0
-  assign offset = NUM_W'(signed'(i_begin - i_now[TIME_W-1:0]));
-  assign when = signed'(NUM_W'(i_now)) + offset;
-  assign numer = when - signed'(NUM_W'(i_t0)) + signed'(NUM_W'(i_r));
+  // the distance is signed modulo 2^48, so a sample 0 before time 0 or a wrap of the time base
+  // between the two gives the true distance
+  assign offset = TB_W'(signed'(i_begin - i_now[TIME_W-1:0]));
+  assign distance = i_now + offset - i_t0;
+  assign numer = NUM_W'(signed'(distance)) + signed'(NUM_W'(i_r));
 
   assign trial = {rem_r[REM_W-2:0], quot_r[QUOT_W-1]};
   assign edge_min = QUOT_W'(2 * 32'(w_r) + 1 + SPAN_LEAD);
