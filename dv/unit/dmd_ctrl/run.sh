@@ -1,0 +1,25 @@
+#!/usr/bin/env bash
+# Unit test of wfec_dmd_ctrl with stand-ins for the DMA clients and the units: build, run.
+set -euo pipefail
+
+root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
+build="${root}/build/dmd_ctrl"
+flags=()
+plusargs=()
+
+# WFEC_COVERAGE names a data file, and the build is instrumented in its own folder
+if [ -n "${WFEC_COVERAGE:-}" ]; then
+  build="${root}/build/dmd_ctrl_cov"
+  flags=(--coverage-line --coverage-user)
+  plusargs=("+verilator+coverage+file+${WFEC_COVERAGE}")
+fi
+
+mkdir -p "${build}"
+cd "${root}"
+
+verilator --binary --timing --assert -j 2 -Wno-fatal "${flags[@]}" --top-module tb_wfec_dmd_ctrl \
+  -Mdir "${build}/obj" -f rtl/wfec_dmd.f dv/unit/dmd_ctrl/tb_wfec_dmd_ctrl.sv \
+  >"${build}/build.log" 2>&1 || { cat "${build}/build.log"; exit 1; }
+
+"${build}/obj/Vtb_wfec_dmd_ctrl" "${plusargs[@]}" | tee "${build}/run.log"
+grep -q "dmd_ctrl unit test PASSED" "${build}/run.log"
