@@ -259,11 +259,12 @@ with ``o_pslverr``, no effect and ``IRQ_STATUS[3]`` set, when the sum of the
 the write. A refused write changes no channel, including those it would have
 disabled.
 
-A channel whose bit rises restarts its front end and sample buffer as stated
-in Time base and sample index. The controller records ``E_c``, the time of the
-first sample that the channel receives, which is the time base value in the
-cycle after the write. A channel whose bit falls ends every burst of the
-channel as described in Errors, abort and watchdog.
+A channel's bit changes at the clock edge that ends the access phase of the
+write, so it rises or falls in the next cycle. A channel whose bit rises
+restarts its front end and sample buffer, and the controller records its
+enable time ``E_c``, both as stated in Time base and sample index. A channel
+whose bit falls ends every burst of the channel as described in Errors, abort
+and watchdog.
 
 ``CH_R``, ``CH_GAIN`` and ``CH_CSET`` of an enabled channel cannot be written.
 A write to them while the channel is enabled, or a ``CH_R`` value outside 4 to
@@ -321,10 +322,13 @@ reserved when gain_fixed is 0.
 Checks
 ~~~~~~
 
-A descriptor is checked when it becomes the oldest fetched descriptor that has
-not been dispatched. Every check is evaluated. A descriptor that fails ends
-with status 3 (illegal parameters) and ``detail`` set to the lowest failing
-check number. It makes no bus transfer and takes no channel slot.
+A descriptor is checked in the cycle in which the last beat of its read
+arrives, against ``CH_ENABLE`` and the written flags of the UW slots in that
+cycle. Every check is evaluated. A descriptor that fails ends with status 3
+(illegal parameters) and ``detail`` set to the lowest failing check number.
+It is reported at once, whatever waits for dispatch ahead of it, makes no bus
+transfer and takes no channel slot. A descriptor whose read ended in an error
+response or a parity error is not checked.
 
 ===  ==========================================================================
 no.  failed when
@@ -342,16 +346,21 @@ no.  failed when
 Start time and nominal position
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A descriptor that passes is converted before dispatch. Its channel has
-decimation ``R`` and sample 0 of the channel (at 2 samples per symbol) has
-time ``T0_c``, which Time base and sample index derives from ``E_c``. Sample
-``n`` of the channel then has time ``T0_c + 2 * R * n``. With ``now`` the time
-base value during the conversion, and all quantities exact integers:
+A descriptor that passes is converted once every older descriptor in the
+dispatch queue (Burst flow and report order) has been dispatched or reported.
+Its channel has decimation ``R`` and sample 0 of the channel (at 2 samples per
+symbol) has time ``T0_c``, which Time base and sample index derives from
+``E_c``. Sample ``n`` of the channel then has time ``T0_c + 2 * R * n``. With
+``now`` the time base value in the cycle in which the conversion starts, and
+all quantities exact integers:
 
 * ``S = now + d``, where ``d`` is ``(start - now) mod 2**32`` read as a
   signed 32-bit value, so ``start`` must lie within ``2**31`` samples of the
-  time at which the descriptor is checked.
-* ``x = S - T0_c``.
+  time at which the descriptor is converted.
+* ``x = (S - T0_c) mod 2**48``, read as a signed 48-bit value. This is the
+  exact difference when sample 0 lies before time 0 (a channel enabled less
+  than ``floor(31 * R / 2) + 2`` samples after reset) and across a wrap of
+  the time base.
 * ``nominal = floor((x + R) / (2 * R))``, the sample nearest to ``S`` with
   halves rounded up, or late when ``x + R`` is negative.
 * ``window = nominal - 2 * W``, the earliest candidate.
@@ -363,7 +372,10 @@ base value during the conversion, and all quantities exact integers:
 * ``deadline = (T0_c + 2 * R * (window + 512 - span)) mod 2**32``.
 
 ``SPAN_LEAD`` is 2 and ``SPAN_LAG`` is 2 (package constants). A descriptor
-found late here ends with status 7 without dispatch and without traffic.
+found late here ends with status 7 without dispatch and without traffic, and
+is reported at once. Because the conversion is made in ring order, a
+descriptor behind one that waits for its channel's slot is found late only
+when that one has been dispatched or reported.
 ``nominal``, ``span_start`` and ``span_end`` are passed on modulo ``2**32``
 in ``dmd_burst_t``. The division is done iteratively, one quotient bit a
 cycle, and the conversion takes at most 64 cycles.
@@ -405,13 +417,25 @@ the ``RPT_TAIL`` value at which the report is written, so it is 1 on the first
 pass after ``RING_SIZE`` is written and toggles on each wrap. Firmware clears
 the report ring before it initializes the rings.
 
-Words 1 to 5 and 7 are filled from the acquisition result if the burst's
-``acq_done`` arrived before it ended, and are zero otherwise. ``gain`` is the
-fixed gain with gain_fixed 1 and the measured gain otherwise. ``rate`` is
-filled only for status 0. ``llr_bytes`` is the sum, over the burst's LLR write
-requests that completed with OKAY responses and no parity error, of the bytes
-that the request carried (8 per beat less the padding of the last word). With
-status 0 it is ``2 * N``.
+Words 1 to 5, except ``rate``, and word 7 are filled when the burst's
+``acq_done`` arrived, which it does for every burst that was not stopped
+before its acquisition result. They are zero for a burst stopped earlier and
+for one that never ran. Words 1 to 5 then hold ``metric``, ``thr_prod``,
+``offset``, ``freq``, ``phase``, ``amp`` and ``esn0`` of ``acq_result``
+unchanged. ``gain`` is the value that ``llr_gain[c]`` takes from that
+``acq_done``, the fixed gain with gain_fixed 1 and ``acq_result.gain``
+otherwise. ``rate`` is filled only for status 0. ``llr_bytes`` is the sum,
+over the burst's LLR write requests that completed with OKAY responses and no
+parity error, of the bytes that the request carried (8 per beat less the
+padding of the last word). With status 0 it is ``2 * N``.
+
+A burst that ends at its acquisition result writes no LLRs, so ``rate`` and
+``llr_bytes`` are zero. With no UW (status 6), words 1 and 2 hold the metric
+and threshold product of the best candidate, words 3 to 5 are zero because
+the result carries zeros there, and ``gain`` is the fixed gain with
+gain_fixed 1 and zero otherwise. With a parity error in acquisition (status
+2, detail 1), words 1 to 5 hold the result as delivered, whether or not
+``found`` is set, and ``gain`` follows the same rule.
 
 A descriptor read that ends in an error response or a parity error gives the
 slot a report with ``index`` from the ring index and ``channel`` from word 0
@@ -425,8 +449,9 @@ The time base counts the valid samples at the sample port (Registers). The
 time of a sample is the counter value before it is counted. A channel takes
 every valid sample in or after the first cycle in which its ``ch_enable`` bit
 is high, until the bit falls. ``E_c``, the time of the channel's first sample,
-is therefore the time base value in the cycle in which the bit rises, whether
-or not that cycle carries a sample. The channel's input samples are numbered
+is therefore the time base value in the cycle in which the bit rises, which
+is the cycle after the access phase of the ``CH_ENABLE`` write, whether or
+not that cycle carries a sample. The channel's input samples are numbered
 ``m = 0, 1, 2, ...`` from ``E_c`` on, counting valid samples only.
 
 The front end turns input samples into filter inputs at 4 samples per symbol
@@ -1316,18 +1341,30 @@ LLRs and output
 Burst flow and report order
 ---------------------------
 
+Fetched descriptors are held in a dispatch queue of four entries in ring
+order. An entry is freed when its descriptor is dispatched, or when its
+descriptor has been reported and every older entry has been freed.
+
 1. Fetch. While ``CTRL.enable`` is 1, the block is not halted,
-   ``DESC_HEAD != DESC_TAIL``, fewer than four fetched descriptors wait for
-   dispatch and the number of bursts in flight is below the ring size, the
-   descriptor at ``DESC_HEAD`` is read and ``DESC_HEAD`` advances when the read
-   is issued. Descriptor reads complete in issue order.
-2. Check and convert. The oldest fetched descriptor that has not been
-   dispatched is checked and converted as stated under Descriptor. A
-   descriptor that fails, or is late, is reported and leaves the queue.
-3. Dispatch. Each channel has two burst slots. A converted descriptor goes to
-   a free slot of its channel as the channel's pending burst. A channel holds
-   at most one pending burst. While the channel of the oldest descriptor has a
-   pending burst, that descriptor waits, and so do those behind it.
+   ``DESC_HEAD != DESC_TAIL``, the dispatch queue has a free entry and the
+   number of bursts in flight is below the ring size, the descriptor at
+   ``DESC_HEAD`` is read into a free entry and ``DESC_HEAD`` advances when the
+   read is issued. Descriptor reads complete in issue order.
+2. Check. Every descriptor is checked in the cycle in which the last beat of
+   its read arrives (Checks). A descriptor that fails, or whose read failed,
+   is reported at once and is never converted or dispatched, whatever waits
+   ahead of it. The same holds for a descriptor in the queue that is aborted,
+   and for one that passed its checks and finds its channel's ``CH_ENABLE``
+   bit low in a later cycle (status 5, detail 0).
+3. Convert and dispatch. A descriptor that passed its checks is converted
+   as stated under Descriptor once every older descriptor of the queue has
+   been dispatched or reported, and a late one is reported. Each channel has
+   two burst slots. A converted descriptor goes to a free slot of its channel
+   as the channel's pending burst. A channel holds at most one pending burst.
+   While the channel of the converted descriptor has a pending burst, that
+   descriptor waits, and the descriptors behind it wait for their
+   conversion. A descriptor behind it that fails its checks, fails its read
+   or is aborted is still reported at once.
 4. Arm. ``arm[c]`` is high while channel ``c`` has a pending burst and no
    running burst. The tracker answers with ``armed[c]`` (the burst is now
    running) or ``late[c]`` (status 7, reported at once).
@@ -1348,13 +1385,23 @@ Burst flow and report order
    slot or queue entry is freed.
 
 Every fetched descriptor gets exactly one report. Reports are in completion
-order, not ring order, and the order among reports of different channels that
-complete within a few cycles of each other is not specified. A testbench
-matches reports to descriptors by ``index``. Two bursts that both became
-running on one channel are reported in ring order, because the younger one's
-report waits for the older one's. A burst that never ran (illegal, late,
-aborted while pending or before dispatch, or failed in its descriptor read)
-is reported as soon as it ends, ahead of older bursts of its channel.
+order, not ring order, and the order among reports of bursts that complete
+within a few cycles of each other is not specified. A testbench matches
+reports to descriptors by ``index``. Two bursts that both became running on
+one channel are reported in ring order, because the younger one's report
+waits for the older one's. A burst that never ran (illegal, late, aborted
+while pending or before dispatch, or failed in its descriptor read) is
+reported as soon as it ends, ahead of older bursts of its channel and ahead
+of older descriptors that wait for dispatch.
+
+While the report queue has a free entry in every cycle, the report of a
+descriptor that fails its checks is queued within 45 cycles of the cycle of
+its read's last beat. The report of a descriptor aborted before dispatch is
+queued within 45 cycles of the access phase of the ``ABORT`` write, or of the
+last beat of its read if that comes later. The figure allows for four other
+reports of the dispatch queue ahead of it and for the eight other report
+sources served in turn before each. A burst that waits for its channel's slot
+delays neither.
 
 LLR write requests of a channel are counted against the channel's running
 burst when the DMA accepts them. Their responses are returned in request
@@ -1362,8 +1409,8 @@ order, so the responses of a burst in write-out always precede those of the
 running burst of the same channel.
 
 The report queue holds four reports. When it is full, a burst that has
-finished stays in its slot and a descriptor that failed its checks stays at
-the head of the dispatch queue until an entry is free.
+finished stays in its slot, and a descriptor that has failed or been aborted
+keeps its entry of the dispatch queue until a report queue entry is free.
 
 A descriptor slot of the ring can be written again once ``DESC_HEAD`` has
 passed it. A report slot is free again when firmware has moved ``RPT_HEAD``
@@ -1400,11 +1447,14 @@ status  cause            action                     detail
 A running burst is stopped by a pulse on ``stop[c]`` in the cycle after the
 cause. The acquisition, tracker, carrier and demapper end their work on the
 channel's running burst, and the demapper offers no new LLR write request for
-it. A request that the demapper already offered is still accepted by the DMA
-and belongs to the stopped burst. The channel's next burst is armed only once
-two cycles have passed after ``stop[c]`` with no request of the channel
-offered. A
-stop is also sent when a running burst ends with status 6, so that every unit
+it. From the cycle of ``stop[c]`` on, the demapper may offer for the channel
+only the request that it was already offering in the cycle before, which the
+DMA still accepts and which belongs to the stopped burst. At most one LLR
+write request of the burst is therefore accepted after the cycle of the
+cause, and ``llr_bytes`` counts the requests accepted up to and including
+that cycle and this one request, if it was on offer. The channel's next burst
+is armed only once two cycles have passed after ``stop[c]`` with no request
+of the channel offered. A stop is also sent when a running burst ends with status 6, so that every unit
 leaves the burst. The burst's requests already accepted by the DMA are
 written out and their responses awaited (the drain), then the report is
 queued. A burst in write-out that meets an error gets no stop, because it has
@@ -1422,17 +1472,20 @@ A write to ``ABORT`` names a ring index. If a fetched burst with that index
 has not finished, it ends with status 5. A burst that reached a channel has
 finished when its report is ready to be queued. A burst that never reached a
 channel has finished once its outcome is decided (a failed check, a late
-placement, a failed descriptor read or an earlier abort). A burst waiting for
-dispatch, or pending, is reported at once. A running burst is stopped and
-drained. A burst in write-out awaits its responses. Otherwise
-``IRQ_STATUS[2]`` (abort miss) is set in the cycle after the access, so a
+placement, a failed descriptor read or an earlier abort), even while its
+report waits for the report queue. A descriptor in the dispatch queue is
+reported at once with detail 0, or once the last beat of its read has arrived
+if that comes later. A pending burst is reported at once with detail 1. A
+running burst is stopped and drained. A burst in write-out awaits its
+responses. Otherwise ``IRQ_STATUS[2]`` (abort miss) is set in the cycle after the access, so a
 read that follows the write sees it, and no burst changes. Because bursts in
 flight never exceed the ring size, at most one burst matches. A burst that
 already has an error keeps its status.
 
 A fall of a channel's ``CH_ENABLE`` bit aborts, as above, the channel's
-pending and running bursts and a checked descriptor of the channel that waits
-for dispatch. A descriptor of the channel that is checked later fails check 2.
+pending and running bursts and every descriptor of the channel that passed
+its checks and waits for dispatch. A descriptor of the channel whose read
+completes later fails check 2.
 
 Watchdog
 ~~~~~~~~
@@ -1523,6 +1576,16 @@ Accesses that meet
 * A ``CH_ENABLE`` write is seen by the checks from the next cycle on. A
   descriptor checked in the cycle of a write that disables its channel passes
   check 2 and is then aborted (status 5, detail 0) before dispatch.
+* An ``ABORT`` write in the cycle of the last beat of the named descriptor's
+  read is a hit. The descriptor reports status 3 if it fails its checks and
+  status 5 otherwise. An error response or parity error on that beat gives
+  status 1 or 2.
+* An ``ABORT`` write that names a descriptor that failed its checks or its
+  read is a miss, even while that descriptor's report waits for the report
+  queue.
+* The report of a failed or aborted descriptor and the dispatch of the
+  converted descriptor ahead of it can fall in one cycle, and neither delays
+  the other.
 * An ``IRQ_STATUS`` clear in the cycle of a hardware event on the same bit
   leaves the bit set.
 * A counter clear in the cycle of a count leaves the counter at 1.
