@@ -1450,15 +1450,15 @@ channel's running burst, and the demapper offers no new LLR write request for
 it. From the cycle of ``stop[c]`` on, the demapper may offer for the channel
 only the request that it was already offering in the cycle before, which the
 DMA still accepts and which belongs to the stopped burst. At most one LLR
-write request of the burst is therefore accepted after the cycle of the
-cause, and ``llr_bytes`` counts the requests accepted up to and including
-that cycle and this one request, if it was on offer. The channel's next burst
-is armed only once two cycles have passed after ``stop[c]`` with no request
-of the channel offered. A stop is also sent when a running burst ends with status 6, so that every unit
-leaves the burst. The burst's requests already accepted by the DMA are
-written out and their responses awaited (the drain), then the report is
-queued. A burst in write-out that meets an error gets no stop, because it has
-no work left in the units, and only awaits its responses.
+write request of the burst is therefore accepted after the cycle of the cause,
+so the requests that can add to ``llr_bytes`` are those accepted up to and
+including that cycle and this one request, if it was on offer. The channel's next burst is armed
+only once two cycles have passed after ``stop[c]`` with no request of the
+channel offered. A stop is also sent when a running burst ends with status 6,
+so that every unit leaves the burst. The burst's requests already accepted by
+the DMA are written out and their responses awaited (the drain), then the
+report is queued. A burst in write-out that meets an error gets no stop,
+because it has no work left in the units, and only awaits its responses.
 
 The causes reach the controller as follows: ``overrun[c]`` from the sample
 buffer for the running burst, ``acq_result.err`` with ``acq_done``, the
@@ -1477,10 +1477,10 @@ report waits for the report queue. A descriptor in the dispatch queue is
 reported at once with detail 0, or once the last beat of its read has arrived
 if that comes later. A pending burst is reported at once with detail 1. A
 running burst is stopped and drained. A burst in write-out awaits its
-responses. Otherwise ``IRQ_STATUS[2]`` (abort miss) is set in the cycle after the access, so a
-read that follows the write sees it, and no burst changes. Because bursts in
-flight never exceed the ring size, at most one burst matches. A burst that
-already has an error keeps its status.
+responses. Otherwise ``IRQ_STATUS[2]`` (abort miss) is set in the cycle after
+the access, so a read that follows the write sees it, and no burst changes.
+Because bursts in flight never exceed the ring size, at most one burst
+matches. A burst that already has an error keeps its status.
 
 A fall of a channel's ``CH_ENABLE`` bit aborts, as above, the channel's
 pending and running bursts and every descriptor of the channel that passed
