@@ -1452,13 +1452,14 @@ only the request that it was already offering in the cycle before, which the
 DMA still accepts and which belongs to the stopped burst. At most one LLR
 write request of the burst is therefore accepted after the cycle of the cause,
 so the requests that can add to ``llr_bytes`` are those accepted up to and
-including that cycle and this one request, if it was on offer. The channel's next burst is armed
-only once two cycles have passed after ``stop[c]`` with no request of the
-channel offered. A stop is also sent when a running burst ends with status 6,
-so that every unit leaves the burst. The burst's requests already accepted by
-the DMA are written out and their responses awaited (the drain), then the
-report is queued. A burst in write-out that meets an error gets no stop,
-because it has no work left in the units, and only awaits its responses.
+including that cycle and this one request, if it was on offer. The channel's
+next burst is armed only once two cycles have passed after ``stop[c]`` with no
+request of the channel offered. A stop is also sent when a running burst ends
+with status 6, so that every unit leaves the burst. The burst's requests
+already accepted by the DMA are written out and their responses awaited (the
+drain), then the report is queued. A burst in write-out that meets an error
+gets no stop, because it has no work left in the units, and only awaits its
+responses.
 
 The causes reach the controller as follows: ``overrun[c]`` from the sample
 buffer for the running burst, ``acq_result.err`` with ``acq_done``, the
