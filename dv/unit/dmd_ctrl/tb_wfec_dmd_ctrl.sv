@@ -7,7 +7,7 @@ module tb_wfec_dmd_ctrl;
   localparam int R = 64;
   localparam int W = 4;
   localparam int UW_LEN = 64;
-  localparam int TAGS = 9;
+  localparam int TAGS = 13;
   localparam int RD_LATENCY = 8;
   localparam int WR_LATENCY = 5;
   localparam int RPT_LATENCY = 3;
@@ -26,6 +26,10 @@ module tb_wfec_dmd_ctrl;
   localparam int TAG_G = 6;
   localparam int TAG_H = 7;
   localparam int TAG_I = 8;
+  localparam int TAG_L = 9;
+  localparam int TAG_M = 10;
+  localparam int TAG_N = 11;
+  localparam int TAG_J = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -478,6 +482,10 @@ module tb_wfec_dmd_ctrl;
     desc_of[TAG_G] = descriptor(5, W, 2, 0, 0, e_start + 32'd99500, 64, 32'h0010_6000);
     desc_of[TAG_H] = descriptor(2, W, 2, 0, 0, e_start + 32'd60000, 65, 32'h0010_7000);
     desc_of[TAG_I] = descriptor(2, W, 2, 0, 0, e_start + 32'd70000, 64, 32'h0010_8000);
+    desc_of[TAG_L] = descriptor(5, W, 2, 0, 0, e_start + 32'd120000, 64, 32'h0010_9000);
+    desc_of[TAG_M] = descriptor(5, W, 2, 0, 0, e_start + 32'd130000, 64, 32'h0010_A000);
+    desc_of[TAG_N] = descriptor(5, W, 2, 0, 0, e_start + 32'd140000, 64, 32'h0010_B000);
+    desc_of[TAG_J] = descriptor(2, W, 2, 0, 0, e_start + 32'd141000, 64, 32'h0010_C000);
     for (int t = 0; t < TAGS; t++) place(t, desc_of[t]);
 
     arm_tag[5] = TAG_A;
@@ -639,6 +647,28 @@ module tb_wfec_dmd_ctrl;
     want[6] = 32'd64;
     want[7] = 32'h0777;
     check_report(TAG_I, 2, 1, 1, want);
+
+    // disabling channel 2 aborts J, which waits behind N, then channel 5 takes L, M and N
+    arm_tag[5] = TAG_L;
+    write_reg(12'h020, 13);
+    wait_armed(5, 3);
+    repeat (300) @(negedge clk);
+    for (int t = TAG_L; t <= TAG_J; t++)
+    expect_eq($sformatf("report %0d early", t), rpt_count[t], 0);
+    abort_cycle[TAG_J] = cycle + 1;
+    write_reg(12'h058, 32'h20);
+    wait_report(TAG_J);
+    if (rpt_cycle[TAG_J] - abort_cycle[TAG_J] > REPORT_BOUND)
+      fail("J reported late after the disable");
+    check_report(TAG_J, 2, 5, 0, none);
+    expect_eq("L still running", active_valid[5], 1);
+    write_reg(12'h058, 32'h00);
+    wait_report(TAG_L);
+    wait_report(TAG_M);
+    wait_report(TAG_N);
+    check_report(TAG_L, 5, 5, 2, none);
+    check_report(TAG_M, 5, 5, 1, none);
+    check_report(TAG_N, 5, 5, 0, none);
 
     // an abort of an index that has reported is a miss
     abort(TAG_D);
