@@ -3,11 +3,11 @@ module tb_wfec_dmd_ctrl;
 
   localparam logic [31:0] DESC_BASE = 32'h0000_1000;
   localparam logic [31:0] RPT_BASE = 32'h0000_2000;
-  localparam int RING_LOG2 = 4;
+  localparam int RING_LOG2 = 5;
   localparam int R = 64;
   localparam int W = 4;
   localparam int UW_LEN = 64;
-  localparam int TAGS = 13;
+  localparam int TAGS = 21;
   localparam int RD_LATENCY = 8;
   localparam int WR_LATENCY = 5;
   localparam int RPT_LATENCY = 3;
@@ -30,6 +30,7 @@ module tb_wfec_dmd_ctrl;
   localparam int TAG_M = 10;
   localparam int TAG_N = 11;
   localparam int TAG_J = 12;
+  localparam int TAG_CHECKS = 13;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -293,12 +294,13 @@ module tb_wfec_dmd_ctrl;
   int rpt_order[$];
   int rpt_written = 0;
   int rpt_resp_due = -1;
+  logic rpt_hold = 1'b0;
 
   always @(negedge clk) begin
-    rpt_wr_ready   = rst_n;
+    rpt_wr_ready   = rst_n && !rpt_hold;
     rpt_resp_valid = 1'b0;
     if (rpt_resp_due == cycle) rpt_resp_valid = 1'b1;
-    if (rst_n && rpt_wr_valid) begin
+    if (rpt_wr_ready && rpt_wr_valid) begin
       logic [7:0][31:0] words;
       int tag;
       for (int b = 0; b < 4; b++) begin
@@ -486,6 +488,19 @@ module tb_wfec_dmd_ctrl;
     desc_of[TAG_M] = descriptor(5, W, 2, 0, 0, e_start + 32'd130000, 64, 32'h0010_A000);
     desc_of[TAG_N] = descriptor(5, W, 2, 0, 0, e_start + 32'd140000, 64, 32'h0010_B000);
     desc_of[TAG_J] = descriptor(2, W, 2, 0, 0, e_start + 32'd141000, 64, 32'h0010_C000);
+    // one descriptor for each check, the lowest failing number being the one listed
+    for (int k = 0; k < 8; k++) begin
+      desc_of[TAG_CHECKS+k] =
+          descriptor(5, W, 2, 0, 0, e_start + 32'd200000, 64, 32'h0011_0000 + 32'(k) * 32'h1000);
+    end
+    desc_of[TAG_CHECKS][0][3] = 1'b1;
+    desc_of[TAG_CHECKS+1][0][2:0] = 3'd2;
+    desc_of[TAG_CHECKS+2][0][7:4] = 4'd9;
+    desc_of[TAG_CHECKS+3][0][11:10] = 2'd3;
+    desc_of[TAG_CHECKS+4][0][9:8] = 2'd1;
+    desc_of[TAG_CHECKS+5][2][13:0] = 14'd63;
+    desc_of[TAG_CHECKS+6][0][27:12] = {11'd15, 5'd4};
+    desc_of[TAG_CHECKS+7][3] = 32'h0011_7002;
     for (int t = 0; t < TAGS; t++) place(t, desc_of[t]);
 
     arm_tag[5] = TAG_A;
@@ -669,6 +684,18 @@ module tb_wfec_dmd_ctrl;
     check_report(TAG_L, 5, 5, 2, none);
     check_report(TAG_M, 5, 5, 1, none);
     check_report(TAG_N, 5, 5, 0, none);
+
+    // eight illegal ones while report writes are held, so the report queue fills and the
+    // later ones keep their dispatch queue entries
+    write_reg(12'h058, 32'h20);
+    rpt_hold = 1'b1;
+    write_reg(12'h020, TAGS);
+    repeat (400) @(negedge clk);
+    rpt_hold = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      wait_report(TAG_CHECKS + k);
+      check_report(TAG_CHECKS + k, k == 1 ? 2 : 5, 3, k + 1, none);
+    end
 
     // an abort of an index that has reported is a miss
     abort(TAG_D);
