@@ -96,10 +96,10 @@ module wfec_dmd_car_fit
   logic [CAR_PH_W-1:0] th_nxt[CHANNELS];
   logic signed [CAR_WB_W-1:0] wb_r[CHANNELS];
   logic signed [CAR_WB_W-1:0] wb_nxt[CHANNELS];
-  logic [CAR_ANG_W-1:0] s0_r[CHANNELS];
-  logic [CAR_ANG_W-1:0] s0_nxt[CHANNELS];
-  logic [CAR_ANG_W-1:0] sprev_r[CHANNELS];
-  logic [CAR_ANG_W-1:0] sprev_nxt[CHANNELS];
+  logic [CAR_ANG_W-1:0] angle_first_r[CHANNELS];
+  logic [CAR_ANG_W-1:0] angle_first_nxt[CHANNELS];
+  logic [CAR_ANG_W-1:0] angle_prev_r[CHANNELS];
+  logic [CAR_ANG_W-1:0] angle_prev_nxt[CHANNELS];
   logic signed [D_W-1:0] d_r[CHANNELS];
   logic signed [D_W-1:0] d_nxt[CHANNELS];
   logic signed [SD_W-1:0] sd_r[CHANNELS];
@@ -108,38 +108,38 @@ module wfec_dmd_car_fit
   logic signed [NS_W-1:0] ns_nxt[CHANNELS];
   logic [HELD-1:0][CAR_ANG_W-1:0] held_r[CHANNELS];
   logic [HELD-1:0][CAR_ANG_W-1:0] held_nxt[CHANNELS];
-  logic signed [CAR_SUM_W-1:0] bre_r[CHANNELS];
-  logic signed [CAR_SUM_W-1:0] bre_nxt[CHANNELS];
-  logic signed [CAR_SUM_W-1:0] bim_r[CHANNELS];
-  logic signed [CAR_SUM_W-1:0] bim_nxt[CHANNELS];
-  logic signed [CAR_PAIR_W-1:0] pre_r[CHANNELS];
-  logic signed [CAR_PAIR_W-1:0] pre_nxt[CHANNELS];
-  logic signed [CAR_PAIR_W-1:0] pim_r[CHANNELS];
-  logic signed [CAR_PAIR_W-1:0] pim_nxt[CHANNELS];
+  logic signed [CAR_SUM_W-1:0] prev_re_r[CHANNELS];
+  logic signed [CAR_SUM_W-1:0] prev_re_nxt[CHANNELS];
+  logic signed [CAR_SUM_W-1:0] prev_im_r[CHANNELS];
+  logic signed [CAR_SUM_W-1:0] prev_im_nxt[CHANNELS];
+  logic signed [CAR_PAIR_W-1:0] pair_re_r[CHANNELS];
+  logic signed [CAR_PAIR_W-1:0] pair_re_nxt[CHANNELS];
+  logic signed [CAR_PAIR_W-1:0] pair_im_r[CHANNELS];
+  logic signed [CAR_PAIR_W-1:0] pair_im_nxt[CHANNELS];
   logic [CAR_RS_W-1:0] rs_r[CHANNELS];
   logic [CAR_RS_W-1:0] rs_nxt[CHANNELS];
-  logic [CAR_POS_W-1:0] cblk_r[CHANNELS];
-  logic [CAR_POS_W-1:0] cblk_nxt[CHANNELS];
+  logic [CAR_POS_W-1:0] centre_r[CHANNELS];
+  logic [CAR_POS_W-1:0] centre_nxt[CHANNELS];
   logic err_r[CHANNELS];
   logic err_nxt[CHANNELS];
 
   // engine registers
-  car_point_t ev_r, ev_nxt;
+  car_point_t point_r, point_nxt;
   logic signed [XY_W-1:0] x_r, x_nxt;
   logic signed [XY_W-1:0] y_r, y_nxt;
   logic [CAR_ANG_W-1:0] ang_r, ang_nxt;
   logic [3:0] step_r, step_nxt;
-  logic [CAR_PH_W-1:0] uwth_r, uwth_nxt;
-  logic signed [CAR_FREQ_W-1:0] uwfreq_r, uwfreq_nxt;
-  logic [DIV_DEN_W-1:0] rem_r, rem_nxt;
-  logic [DIV_NUM_W-1:0] quo_r, quo_nxt;
+  logic [CAR_PH_W-1:0] uw_th_r, uw_th_nxt;
+  logic signed [CAR_FREQ_W-1:0] uw_freq_r, uw_freq_nxt;
+  logic [DIV_DEN_W-1:0] remainder_r, remainder_nxt;
+  logic [DIV_NUM_W-1:0] quotient_r, quotient_nxt;
   logic [4:0] bit_r, bit_nxt;
   logic [CAR_BLK_W-1:0] rec_r, rec_nxt;
   logic rec_batch_r, rec_batch_nxt;
   logic signed [CAR_PH_W-1:0] e_r, e_nxt;
   logic [CAR_PH_W-1:0] pr_r, pr_nxt;
-  logic signed [CAR_PAIR_W-1:0] nre_r, nre_nxt;
-  logic signed [CAR_PAIR_W-1:0] nim_r, nim_nxt;
+  logic signed [CAR_PAIR_W-1:0] norm_re_r, norm_re_nxt;
+  logic signed [CAR_PAIR_W-1:0] norm_im_r, norm_im_nxt;
   logic hold_r, hold_nxt;
   car_state_t push_r, push_nxt;
   fit_state_e push_ret_r, push_ret_nxt;
@@ -185,7 +185,7 @@ module wfec_dmd_car_fit
   logic [DIV_DEN_W-1:0] den;
   logic [DIV_DEN_W:0] trial;
 
-  assign ch = ev_r.ch;
+  assign ch = point_r.ch;
   assign uw_len = i_par[ch].uw_len;
   assign pl = i_par[ch].pl;
   assign spacing = i_par[ch].spacing;
@@ -203,18 +203,18 @@ module wfec_dmd_car_fit
   assign angle = (rec_batch_r && rec_r <= CAR_BLK_W'(HELD)) ? held_r[ch][rec_r[1:0]-2'd1] : ang_r;
 
   // uw unwrap and weighting
-  assign seg_step = CAR_ANG_W'(ang_r - sprev_r[ch]);
+  assign seg_step = CAR_ANG_W'(ang_r - angle_prev_r[ch]);
   assign d_new = d_r[ch] + D_W'(seg_step);
   always_comb begin
     d_weighted = '0;
     unique case (segments)
-      3'd2: d_weighted = (ev_r.seg == 2'd0) ? -NS_W'(d_new) : NS_W'(d_new);
+      3'd2: d_weighted = (point_r.seg == 2'd0) ? -NS_W'(d_new) : NS_W'(d_new);
       3'd3: begin
-        if (ev_r.seg == 2'd0) d_weighted = -NS_W'(d_new);
-        else if (ev_r.seg == 2'd2) d_weighted = NS_W'(d_new);
+        if (point_r.seg == 2'd0) d_weighted = -NS_W'(d_new);
+        else if (point_r.seg == 2'd2) d_weighted = NS_W'(d_new);
       end
       default: begin
-        unique case (ev_r.seg)
+        unique case (point_r.seg)
           2'd0: d_weighted = -(NS_W'(d_new) <<< 1) - NS_W'(d_new);
           2'd1: d_weighted = -NS_W'(d_new);
           2'd2: d_weighted = NS_W'(d_new);
@@ -244,63 +244,63 @@ module wfec_dmd_car_fit
     endcase
     sd_prod = sd_r[ch] * $signed({1'b0, mean_k});
     ns_prod = ns_r[ch] * $signed({1'b0, slope_k});
-    lead_prod = uwfreq_r * $signed({2'b0, uw_len - UW_LEN_W'(pl)});
-    spacing_prod = uwfreq_r * $signed({1'b0, spacing});
+    lead_prod = uw_freq_r * $signed({2'b0, uw_len - UW_LEN_W'(pl)});
+    spacing_prod = uw_freq_r * $signed({1'b0, spacing});
     alpha_prod = e_r * $signed({1'b0, ALPHA[gain_idx]});
     beta_prod = e_r * $signed({1'b0, BETA[gain_idx]});
     freq_prod = wb_r[ch] * $signed({1'b0, rs_r[ch]});
     unique case (step_r[1:0])
-      2'd0: pair_prod = ev_r.re * bre_r[ch];
-      2'd1: pair_prod = ev_r.im * bim_r[ch];
-      2'd2: pair_prod = ev_r.im * bre_r[ch];
-      default: pair_prod = ev_r.re * bim_r[ch];
+      2'd0: pair_prod = point_r.re * prev_re_r[ch];
+      2'd1: pair_prod = point_r.im * prev_im_r[ch];
+      2'd2: pair_prod = point_r.im * prev_re_r[ch];
+      default: pair_prod = point_r.re * prev_im_r[ch];
     endcase
   end
 
-  assign hold = (ev_r.blk < CAR_BLK_W'(jmax)) && !ev_r.blk_last;
+  assign hold = (point_r.blk < CAR_BLK_W'(jmax)) && !point_r.blk_last;
   assign gap = {ang_r, 4'd0} - CAR_PH_W'(wb_r[ch]);
   assign num = (DIV_NUM_W'(1) << 25) + DIV_NUM_W'(spacing);
   assign den = {spacing, 1'b0};
-  assign trial = {rem_r, num[bit_r]};
+  assign trial = {remainder_r, num[bit_r]};
 
   assign pred = th_r[ch] + CAR_PH_W'(wb_r[ch]);
-  assign wide_p = (nre_r >= P_LIMIT) || (nre_r < -P_LIMIT) || (nim_r >= P_LIMIT) ||
-      (nim_r < -P_LIMIT);
+  assign wide_p = (norm_re_r >= P_LIMIT) || (norm_re_r < -P_LIMIT) || (norm_im_r >= P_LIMIT) ||
+      (norm_im_r < -P_LIMIT);
 
   always_comb begin
     state_nxt = state_r;
     ret_nxt = ret_r;
     th_nxt = th_r;
     wb_nxt = wb_r;
-    s0_nxt = s0_r;
-    sprev_nxt = sprev_r;
+    angle_first_nxt = angle_first_r;
+    angle_prev_nxt = angle_prev_r;
     d_nxt = d_r;
     sd_nxt = sd_r;
     ns_nxt = ns_r;
     held_nxt = held_r;
-    bre_nxt = bre_r;
-    bim_nxt = bim_r;
-    pre_nxt = pre_r;
-    pim_nxt = pim_r;
+    prev_re_nxt = prev_re_r;
+    prev_im_nxt = prev_im_r;
+    pair_re_nxt = pair_re_r;
+    pair_im_nxt = pair_im_r;
     rs_nxt = rs_r;
-    cblk_nxt = cblk_r;
+    centre_nxt = centre_r;
     err_nxt = err_r;
-    ev_nxt = ev_r;
+    point_nxt = point_r;
     x_nxt = x_r;
     y_nxt = y_r;
     ang_nxt = ang_r;
     step_nxt = step_r;
-    uwth_nxt = uwth_r;
-    uwfreq_nxt = uwfreq_r;
-    rem_nxt = rem_r;
-    quo_nxt = quo_r;
+    uw_th_nxt = uw_th_r;
+    uw_freq_nxt = uw_freq_r;
+    remainder_nxt = remainder_r;
+    quotient_nxt = quotient_r;
     bit_nxt = bit_r;
     rec_nxt = rec_r;
     rec_batch_nxt = rec_batch_r;
     e_nxt = e_r;
     pr_nxt = pr_r;
-    nre_nxt = nre_r;
-    nim_nxt = nim_r;
+    norm_re_nxt = norm_re_r;
+    norm_im_nxt = norm_im_r;
     hold_nxt = hold_r;
     push_nxt = push_r;
     push_ret_nxt = push_ret_r;
@@ -312,7 +312,7 @@ module wfec_dmd_car_fit
       F_IDLE: begin
         if (i_point_valid) begin
           o_point_pop = 1'b1;
-          ev_nxt = i_point;
+          point_nxt   = i_point;
           if (i_point.epoch == i_epoch[i_point.ch] && !i_stop[i_point.ch]) begin
             x_nxt = (i_point.re < 0) ? -XY_W'(i_point.re) : XY_W'(i_point.re);
             y_nxt = (i_point.re < 0) ? -XY_W'(i_point.im) : XY_W'(i_point.im);
@@ -342,31 +342,31 @@ module wfec_dmd_car_fit
       end
 
       F_UWSEG: begin
-        sprev_nxt[ch] = ang_r;
-        if (ev_r.seg == 2'd0) begin
-          s0_nxt[ch]  = ang_r;
-          d_nxt[ch]   = '0;
-          sd_nxt[ch]  = '0;
-          ns_nxt[ch]  = '0;
-          err_nxt[ch] = ev_r.err;
+        angle_prev_nxt[ch] = ang_r;
+        if (point_r.seg == 2'd0) begin
+          angle_first_nxt[ch] = ang_r;
+          d_nxt[ch] = '0;
+          sd_nxt[ch] = '0;
+          ns_nxt[ch] = '0;
+          err_nxt[ch] = point_r.err;
         end else begin
           d_nxt[ch]   = d_new;
           sd_nxt[ch]  = sd_r[ch] + SD_W'(d_new);
           ns_nxt[ch]  = ns_r[ch] + d_weighted;
-          err_nxt[ch] = err_r[ch] || ev_r.err;
+          err_nxt[ch] = err_r[ch] || point_r.err;
         end
         wait_ret_nxt = F_UWFIN;
-        state_nxt = ev_r.seg_last ? F_WAIT : F_IDLE;
+        state_nxt = point_r.seg_last ? F_WAIT : F_IDLE;
       end
 
       F_UWFIN: begin
-        uwth_nxt = {s0_r[ch], 4'd0} + CAR_PH_W'((sd_prod_r + (1 <<< 11)) >>> 12);
-        uwfreq_nxt = CAR_FREQ_W'((ns_prod_r + (1 <<< 7)) >>> 8);
-        rem_nxt = '0;
-        quo_nxt = '0;
+        uw_th_nxt = {angle_first_r[ch], 4'd0} + CAR_PH_W'((sd_prod_r + (1 <<< 11)) >>> 12);
+        uw_freq_nxt = CAR_FREQ_W'((ns_prod_r + (1 <<< 7)) >>> 8);
+        remainder_nxt = '0;
+        quotient_nxt = '0;
         bit_nxt = 5'(DIV_NUM_W - 1);
         if (no_pilots || ahead == 2'd0) begin
-          push_nxt.th = {s0_r[ch], 4'd0} + CAR_PH_W'((sd_prod_r + (1 <<< 11)) >>> 12);
+          push_nxt.th = {angle_first_r[ch], 4'd0} + CAR_PH_W'((sd_prod_r + (1 <<< 11)) >>> 12);
           push_nxt.freq = CAR_FREQ_W'((ns_prod_r + (1 <<< 7)) >>> 8);
           push_nxt.centre = CAR_POS_W'(uw_len) - 1'b1;
           push_nxt.err = err_r[ch];
@@ -381,47 +381,47 @@ module wfec_dmd_car_fit
       // rs = floor((2^25 + S) / (2 S)), one quotient bit a cycle
       F_DIV: begin
         if (trial >= {1'b0, den}) begin
-          rem_nxt = DIV_DEN_W'(trial - {1'b0, den});
-          quo_nxt[bit_r] = 1'b1;
+          remainder_nxt = DIV_DEN_W'(trial - {1'b0, den});
+          quotient_nxt[bit_r] = 1'b1;
         end else begin
-          rem_nxt = DIV_DEN_W'(trial);
+          remainder_nxt = DIV_DEN_W'(trial);
         end
         bit_nxt = bit_r - 1'b1;
         if (bit_r == '0) state_nxt = F_INIT;
       end
 
       F_INIT: begin
-        th_nxt[ch] = uwth_r + CAR_PH_W'((lead_prod_r + (1 <<< 8)) >>> 9);
+        th_nxt[ch] = uw_th_r + CAR_PH_W'((lead_prod_r + (1 <<< 8)) >>> 9);
         wb_nxt[ch] = CAR_WB_W'((spacing_prod_r + (1 <<< 7)) >>> 8);
-        rs_nxt[ch] = CAR_RS_W'(quo_r);
-        cblk_nxt[ch] = CAR_POS_W'({uw_len, 1'b0}) - CAR_POS_W'(pl) - 1'b1;
-        pre_nxt[ch] = '0;
-        pim_nxt[ch] = '0;
+        rs_nxt[ch] = CAR_RS_W'(quotient_r);
+        centre_nxt[ch] = CAR_POS_W'({uw_len, 1'b0}) - CAR_POS_W'(pl) - 1'b1;
+        pair_re_nxt[ch] = '0;
+        pair_im_nxt[ch] = '0;
         state_nxt = F_IDLE;
       end
 
       F_BLK: begin
         hold_nxt = hold;
-        cblk_nxt[ch] = cblk_r[ch] + CAR_POS_W'({spacing, 1'b0});
-        err_nxt[ch] = err_r[ch] || ev_r.err;
-        if (ev_r.blk <= CAR_BLK_W'(HELD) && ev_r.blk != '0) begin
-          held_nxt[ch][ev_r.blk[1:0]-2'd1] = ang_r;
+        centre_nxt[ch] = centre_r[ch] + CAR_POS_W'({spacing, 1'b0});
+        err_nxt[ch] = err_r[ch] || point_r.err;
+        if (point_r.blk <= CAR_BLK_W'(HELD) && point_r.blk != '0) begin
+          held_nxt[ch][point_r.blk[1:0]-2'd1] = ang_r;
         end
         step_nxt = '0;
-        if (ev_r.blk <= CAR_BLK_W'(jmax)) begin
-          if (ev_r.blk >= CAR_BLK_W'(2)) begin
+        if (point_r.blk <= CAR_BLK_W'(jmax)) begin
+          if (point_r.blk >= CAR_BLK_W'(2)) begin
             state_nxt = F_PAIR;
           end else if (hold) begin
-            bre_nxt[ch] = ev_r.re;
-            bim_nxt[ch] = ev_r.im;
-            state_nxt   = F_IDLE;
+            prev_re_nxt[ch] = point_r.re;
+            prev_im_nxt[ch] = point_r.im;
+            state_nxt = F_IDLE;
           end else begin
             rec_nxt = CAR_BLK_W'(1);
             rec_batch_nxt = 1'b1;
             state_nxt = F_REC;
           end
         end else begin
-          rec_nxt = ev_r.blk;
+          rec_nxt = point_r.blk;
           rec_batch_nxt = 1'b0;
           state_nxt = F_REC;
         end
@@ -431,31 +431,31 @@ module wfec_dmd_car_fit
       // P += B(j) conj(B(j-1)), each product added a cycle after it is formed
       F_PAIR: begin
         unique case (step_r)
-          4'd1: pre_nxt[ch] = pre_r[ch] + CAR_PAIR_W'(pair_prod_r);
-          4'd2: pre_nxt[ch] = pre_r[ch] + CAR_PAIR_W'(pair_prod_r);
-          4'd3: pim_nxt[ch] = pim_r[ch] + CAR_PAIR_W'(pair_prod_r);
-          4'd4: pim_nxt[ch] = pim_r[ch] - CAR_PAIR_W'(pair_prod_r);
+          4'd1: pair_re_nxt[ch] = pair_re_r[ch] + CAR_PAIR_W'(pair_prod_r);
+          4'd2: pair_re_nxt[ch] = pair_re_r[ch] + CAR_PAIR_W'(pair_prod_r);
+          4'd3: pair_im_nxt[ch] = pair_im_r[ch] + CAR_PAIR_W'(pair_prod_r);
+          4'd4: pair_im_nxt[ch] = pair_im_r[ch] - CAR_PAIR_W'(pair_prod_r);
           default: ;
         endcase
         step_nxt = step_r + 1'b1;
         if (step_r == 4'd4) begin
           step_nxt = '0;
-          nre_nxt = pre_r[ch];
-          nim_nxt = pim_r[ch] - CAR_PAIR_W'(pair_prod_r);
-          bre_nxt[ch] = ev_r.re;
-          bim_nxt[ch] = ev_r.im;
+          norm_re_nxt = pair_re_r[ch];
+          norm_im_nxt = pair_im_r[ch] - CAR_PAIR_W'(pair_prod_r);
+          prev_re_nxt[ch] = point_r.re;
+          prev_im_nxt[ch] = point_r.im;
           state_nxt = hold_r ? F_IDLE : F_NORM;
         end
       end
 
       F_NORM: begin
         if (wide_p) begin
-          nre_nxt = nre_r >>> 1;
-          nim_nxt = nim_r >>> 1;
+          norm_re_nxt = norm_re_r >>> 1;
+          norm_im_nxt = norm_im_r >>> 1;
         end else begin
-          x_nxt = (nre_r < 0) ? -XY_W'(nre_r) : XY_W'(nre_r);
-          y_nxt = (nre_r < 0) ? -XY_W'(nim_r) : XY_W'(nim_r);
-          ang_nxt = (nre_r < 0) ? 16'd32768 : 16'd0;
+          x_nxt = (norm_re_r < 0) ? -XY_W'(norm_re_r) : XY_W'(norm_re_r);
+          y_nxt = (norm_re_r < 0) ? -XY_W'(norm_im_r) : XY_W'(norm_im_r);
+          ang_nxt = (norm_re_r < 0) ? 16'd32768 : 16'd0;
           step_nxt = '0;
           ret_nxt = F_REFINE;
           state_nxt = F_CORDIC;
@@ -481,7 +481,7 @@ module wfec_dmd_car_fit
         wb_nxt[ch] = wb_r[ch] + CAR_WB_W'((beta_prod_r + (1 <<< 14)) >>> 15);
         rec_nxt = rec_r + 1'b1;
         state_nxt = F_REC;
-        if (!rec_batch_r || rec_r == ev_r.blk) begin
+        if (!rec_batch_r || rec_r == point_r.blk) begin
           wait_ret_nxt = F_STATE;
           state_nxt = F_WAIT;
         end
@@ -490,9 +490,9 @@ module wfec_dmd_car_fit
       F_STATE: begin
         push_nxt.th = th_r[ch];
         push_nxt.freq = CAR_FREQ_W'((freq_prod_r + (1 <<< 15)) >>> 16);
-        push_nxt.centre = cblk_r[ch];
+        push_nxt.centre = centre_r[ch];
         push_nxt.err = err_r[ch];
-        push_nxt.final_state = ev_r.blk_last;
+        push_nxt.final_state = point_r.blk_last;
         push_ret_nxt = F_IDLE;
         state_nxt = F_PUSH;
       end
@@ -513,18 +513,18 @@ module wfec_dmd_car_fit
       o_state_valid = 1'b0;
       th_nxt = th_r;
       wb_nxt = wb_r;
-      s0_nxt = s0_r;
-      sprev_nxt = sprev_r;
+      angle_first_nxt = angle_first_r;
+      angle_prev_nxt = angle_prev_r;
       d_nxt = d_r;
       sd_nxt = sd_r;
       ns_nxt = ns_r;
       held_nxt = held_r;
-      bre_nxt = bre_r;
-      bim_nxt = bim_r;
-      pre_nxt = pre_r;
-      pim_nxt = pim_r;
+      prev_re_nxt = prev_re_r;
+      prev_im_nxt = prev_im_r;
+      pair_re_nxt = pair_re_r;
+      pair_im_nxt = pair_im_r;
       rs_nxt = rs_r;
-      cblk_nxt = cblk_r;
+      centre_nxt = centre_r;
       err_nxt = err_r;
     end
   end
@@ -538,47 +538,47 @@ module wfec_dmd_car_fit
       ret_r <= F_IDLE;
       wait_ret_r <= F_IDLE;
       push_ret_r <= F_IDLE;
-      ev_r <= '0;
+      point_r <= '0;
     end else begin
       state_r <= state_nxt;
       ret_r <= ret_nxt;
       wait_ret_r <= wait_ret_nxt;
       push_ret_r <= push_ret_nxt;
-      ev_r <= ev_nxt;
+      point_r <= point_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     th_r <= th_nxt;
     wb_r <= wb_nxt;
-    s0_r <= s0_nxt;
-    sprev_r <= sprev_nxt;
+    angle_first_r <= angle_first_nxt;
+    angle_prev_r <= angle_prev_nxt;
     d_r <= d_nxt;
     sd_r <= sd_nxt;
     ns_r <= ns_nxt;
     held_r <= held_nxt;
-    bre_r <= bre_nxt;
-    bim_r <= bim_nxt;
-    pre_r <= pre_nxt;
-    pim_r <= pim_nxt;
+    prev_re_r <= prev_re_nxt;
+    prev_im_r <= prev_im_nxt;
+    pair_re_r <= pair_re_nxt;
+    pair_im_r <= pair_im_nxt;
     rs_r <= rs_nxt;
-    cblk_r <= cblk_nxt;
+    centre_r <= centre_nxt;
     err_r <= err_nxt;
     x_r <= x_nxt;
     y_r <= y_nxt;
     ang_r <= ang_nxt;
     step_r <= step_nxt;
-    uwth_r <= uwth_nxt;
-    uwfreq_r <= uwfreq_nxt;
-    rem_r <= rem_nxt;
-    quo_r <= quo_nxt;
+    uw_th_r <= uw_th_nxt;
+    uw_freq_r <= uw_freq_nxt;
+    remainder_r <= remainder_nxt;
+    quotient_r <= quotient_nxt;
     bit_r <= bit_nxt;
     rec_r <= rec_nxt;
     rec_batch_r <= rec_batch_nxt;
     e_r <= e_nxt;
     pr_r <= pr_nxt;
-    nre_r <= nre_nxt;
-    nim_r <= nim_nxt;
+    norm_re_r <= norm_re_nxt;
+    norm_im_r <= norm_im_nxt;
     hold_r <= hold_nxt;
     push_r <= push_nxt;
     sd_prod_r <= sd_prod;
@@ -593,7 +593,7 @@ module wfec_dmd_car_fit
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_point_pop |-> i_point_valid);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == F_BLK |-> ev_r.blk != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == F_BLK |-> point_r.blk != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_state_valid && !i_state_ready[ch] && !i_stop[ch] |=> o_state_valid && $stable(
       o_state

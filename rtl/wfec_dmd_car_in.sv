@@ -78,9 +78,9 @@ module wfec_dmd_car_in
   logic b_blk_last_r, b_blk_last_nxt;
 
   // point sums
-  logic [CHANNELS-1:0][CAR_SUM_W-1:0] acc_re_r, acc_re_nxt;
-  logic [CHANNELS-1:0][CAR_SUM_W-1:0] acc_im_r, acc_im_nxt;
-  logic [CHANNELS-1:0] acc_err_r, acc_err_nxt;
+  logic [CHANNELS-1:0][CAR_SUM_W-1:0] sum_re_r, sum_re_nxt;
+  logic [CHANNELS-1:0][CAR_SUM_W-1:0] sum_im_r, sum_im_nxt;
+  logic [CHANNELS-1:0] sum_err_r, sum_err_nxt;
 
   logic inject_pend_r, inject_pend_nxt;
 
@@ -276,17 +276,17 @@ module wfec_dmd_car_in
   end
 
   // point sums
-  assign sum_re = (b_first_r ? '0 : CAR_SUM_W'(acc_re_r[b_ch_r])) + CAR_SUM_W'(b_re_r);
-  assign sum_im = (b_first_r ? '0 : CAR_SUM_W'(acc_im_r[b_ch_r])) + CAR_SUM_W'(b_im_r);
+  assign sum_re = (b_first_r ? '0 : CAR_SUM_W'(sum_re_r[b_ch_r])) + CAR_SUM_W'(b_re_r);
+  assign sum_im = (b_first_r ? '0 : CAR_SUM_W'(sum_im_r[b_ch_r])) + CAR_SUM_W'(b_im_r);
 
   always_comb begin
-    acc_re_nxt  = acc_re_r;
-    acc_im_nxt  = acc_im_r;
-    acc_err_nxt = acc_err_r;
+    sum_re_nxt  = sum_re_r;
+    sum_im_nxt  = sum_im_r;
+    sum_err_nxt = sum_err_r;
     if (b_valid_r) begin
-      acc_re_nxt[b_ch_r]  = sum_re;
-      acc_im_nxt[b_ch_r]  = sum_im;
-      acc_err_nxt[b_ch_r] = (!b_first_r && acc_err_r[b_ch_r]) || b_err_r;
+      sum_re_nxt[b_ch_r]  = sum_re;
+      sum_im_nxt[b_ch_r]  = sum_im;
+      sum_err_nxt[b_ch_r] = (!b_first_r && sum_err_r[b_ch_r]) || b_err_r;
     end
     point_push = b_valid_r && b_end_r && !i_stop[b_ch_r];
     point_in = '0;
@@ -299,7 +299,7 @@ module wfec_dmd_car_in
     point_in.blk_last = b_blk_last_r;
     point_in.re = sum_re;
     point_in.im = sum_im;
-    point_in.err = acc_err_nxt[b_ch_r];
+    point_in.err = sum_err_nxt[b_ch_r];
   end
 
   wfec_fifo #(
@@ -365,7 +365,7 @@ module wfec_dmd_car_in
       wptr_r <= '0;
       a_valid_r <= 1'b0;
       b_valid_r <= 1'b0;
-      acc_err_r <= '0;
+      sum_err_r <= '0;
       inject_pend_r <= 1'b0;
     end else begin
       busy_r <= busy_nxt;
@@ -380,7 +380,7 @@ module wfec_dmd_car_in
       wptr_r <= wptr_nxt;
       a_valid_r <= a_valid_nxt;
       b_valid_r <= b_valid_nxt;
-      acc_err_r <= acc_err_nxt;
+      sum_err_r <= sum_err_nxt;
       inject_pend_r <= inject_pend_nxt;
     end
   end
@@ -410,8 +410,8 @@ module wfec_dmd_car_in
     b_seg_last_r <= b_seg_last_nxt;
     b_blk_r <= b_blk_nxt;
     b_blk_last_r <= b_blk_last_nxt;
-    acc_re_r <= acc_re_nxt;
-    acc_im_r <= acc_im_nxt;
+    sum_re_r <= sum_re_nxt;
+    sum_im_r <= sum_im_nxt;
   end
 
 `ifndef SYNTHESIS

@@ -35,26 +35,26 @@ module wfec_dmd_car_out
   // per-channel state queue and group walk
   car_state_t [CAR_QUEUE-1:0] queue_r[CHANNELS];
   car_state_t [CAR_QUEUE-1:0] queue_nxt[CHANNELS];
-  logic [QCNT_W-1:0] qcnt_r[CHANNELS];
-  logic [QCNT_W-1:0] qcnt_nxt[CHANNELS];
+  logic [QCNT_W-1:0] queue_count_r[CHANNELS];
+  logic [QCNT_W-1:0] queue_count_nxt[CHANNELS];
   logic [CHANNELS-1:0] run_r, run_nxt;
   logic [CHANNELS-1:0] ready_r, ready_nxt;
   logic [CAR_ACC_W-1:0] ph_r[CHANNELS];
   logic [CAR_ACC_W-1:0] ph_nxt[CHANNELS];
   logic [CAR_FREQ_W-1:0] freq_r[CHANNELS];
   logic [CAR_FREQ_W-1:0] freq_nxt[CHANNELS];
-  logic [CHANNELS-1:0] serr_r, serr_nxt;
+  logic [CHANNELS-1:0] state_err_r, state_err_nxt;
   logic [PP_W-1:0] idx_r[CHANNELS];
   logic [PP_W-1:0] idx_nxt[CHANNELS];
   logic [NDATA_W-1:0] left_r[CHANNELS];
   logic [NDATA_W-1:0] left_nxt[CHANNELS];
-  logic [NSYM_W:0] tgrp_r[CHANNELS];
-  logic [NSYM_W:0] tgrp_nxt[CHANNELS];
+  logic [NSYM_W:0] group_start_r[CHANNELS];
+  logic [NSYM_W:0] group_start_nxt[CHANNELS];
   logic [AVAIL_W-1:0] avail_r[CHANNELS];
   logic [AVAIL_W-1:0] avail_nxt[CHANNELS];
   logic [SSTORE_AW-1:0] rptr_r[CHANNELS];
   logic [SSTORE_AW-1:0] rptr_nxt[CHANNELS];
-  logic [CH_W-1:0] rr_r, rr_nxt;
+  logic [CH_W-1:0] turn_r, turn_nxt;
 
   // group phase preparation
   logic p_valid_r, p_valid_nxt;
@@ -143,7 +143,7 @@ module wfec_dmd_car_out
     issue_ch = '0;
     for (int n = CHANNELS - 1; n >= 0; n--) begin
       logic [CH_W-1:0] c;
-      c = rr_r + CH_W'(n);
+      c = turn_r + CH_W'(n);
       if (run_r[c] && ready_r[c] && avail_r[c] != '0 && !i_stop[c] && advance) begin
         issue = 1'b1;
         issue_ch = c;
@@ -156,7 +156,7 @@ module wfec_dmd_car_out
     prep_pick = 1'b0;
     prep_ch   = '0;
     for (int c = CHANNELS - 1; c >= 0; c--) begin
-      if (run_r[c] && !ready_r[c] && qcnt_r[c] != '0 && !i_stop[c] && !p_valid_r && !q_valid_r) begin
+      if (run_r[c] && !ready_r[c] && queue_count_r[c] != '0 && !i_stop[c] && !p_valid_r && !q_valid_r) begin
         prep_pick = 1'b1;
         prep_ch   = CH_W'(c);
       end
@@ -174,18 +174,18 @@ module wfec_dmd_car_out
 
   always_comb begin
     queue_nxt = queue_r;
-    qcnt_nxt = qcnt_r;
+    queue_count_nxt = queue_count_r;
     run_nxt = run_r;
     ready_nxt = ready_r;
     ph_nxt = ph_r;
     freq_nxt = freq_r;
-    serr_nxt = serr_r;
+    state_err_nxt = state_err_r;
     idx_nxt = idx_r;
     left_nxt = left_r;
-    tgrp_nxt = tgrp_r;
+    group_start_nxt = group_start_r;
     avail_nxt = avail_r;
     rptr_nxt = rptr_r;
-    rr_nxt = rr_r;
+    turn_nxt = turn_r;
     o_release = '0;
     o_done = '0;
 
@@ -193,17 +193,17 @@ module wfec_dmd_car_out
     p_ch_nxt = prep_ch;
     p_th_nxt = queue_r[prep_ch][0].th;
     p_freq_nxt = queue_r[prep_ch][0].freq;
-    p_dist_nxt = $signed({1'b0, tgrp_r[prep_ch], 1'b0}) -
+    p_dist_nxt = $signed({1'b0, group_start_r[prep_ch], 1'b0}) -
         $signed({2'b0, queue_r[prep_ch][0].centre});
     p_err_nxt = queue_r[prep_ch][0].err;
 
     for (int c = 0; c < CHANNELS; c++) begin
-      if (!run_r[c] && qcnt_r[c] != '0) begin
-        run_nxt[c]   = 1'b1;
+      if (!run_r[c] && queue_count_r[c] != '0) begin
+        run_nxt[c] = 1'b1;
         ready_nxt[c] = 1'b0;
-        idx_nxt[c]   = '0;
-        left_nxt[c]  = i_par[c].ndata;
-        tgrp_nxt[c]  = (NSYM_W + 1)'(i_par[c].uw_len);
+        idx_nxt[c] = '0;
+        left_nxt[c] = i_par[c].ndata;
+        group_start_nxt[c] = (NSYM_W + 1)'(i_par[c].uw_len);
       end
       if (i_written[c]) avail_nxt[c] = avail_nxt[c] + 1'b1;
     end
@@ -212,11 +212,11 @@ module wfec_dmd_car_out
       ready_nxt[q_ch_r] = 1'b1;
       ph_nxt[q_ch_r] = group_phase;
       freq_nxt[q_ch_r] = q_freq_r;
-      serr_nxt[q_ch_r] = q_err_r;
+      state_err_nxt[q_ch_r] = q_err_r;
     end
 
     if (issue) begin
-      rr_nxt = issue_ch + 1'b1;
+      turn_nxt = issue_ch + 1'b1;
       o_release[issue_ch] = 1'b1;
       ph_nxt[issue_ch] = ph_r[issue_ch] + CAR_ACC_W'($signed(freq_r[issue_ch]));
       rptr_nxt[issue_ch] = rptr_r[issue_ch] + 1'b1;
@@ -225,11 +225,11 @@ module wfec_dmd_car_out
       left_nxt[issue_ch] = left_r[issue_ch] - 1'b1;
       if (issue_last || idx_r[issue_ch] == i_par[issue_ch].pp - 1'b1) begin
         ready_nxt[issue_ch] = 1'b0;
-        idx_nxt[issue_ch]   = '0;
-        tgrp_nxt[issue_ch]  = tgrp_r[issue_ch] + (NSYM_W + 1)'(i_par[issue_ch].spacing);
+        idx_nxt[issue_ch] = '0;
+        group_start_nxt[issue_ch]  = group_start_r[issue_ch] + (NSYM_W + 1)'(i_par[issue_ch].spacing);
         if (!queue_r[issue_ch][0].final_state || issue_last) begin
           queue_nxt[issue_ch][0] = queue_r[issue_ch][1];
-          qcnt_nxt[issue_ch] = qcnt_r[issue_ch] - 1'b1;
+          queue_count_nxt[issue_ch] = queue_count_r[issue_ch] - 1'b1;
         end
       end
       if (issue_last) begin
@@ -240,24 +240,24 @@ module wfec_dmd_car_out
 
     // a new state joins behind whatever the issue left
     if (i_state_valid && o_state_ready[i_state_ch]) begin
-      queue_nxt[i_state_ch][qcnt_nxt[i_state_ch][0]] = i_state;
-      qcnt_nxt[i_state_ch] = qcnt_nxt[i_state_ch] + 1'b1;
+      queue_nxt[i_state_ch][queue_count_nxt[i_state_ch][0]] = i_state;
+      queue_count_nxt[i_state_ch] = queue_count_nxt[i_state_ch] + 1'b1;
     end
 
     for (int c = 0; c < CHANNELS; c++) begin
       if (i_stop[c]) begin
-        qcnt_nxt[c]  = '0;
-        run_nxt[c]   = 1'b0;
+        queue_count_nxt[c] = '0;
+        run_nxt[c] = 1'b0;
         ready_nxt[c] = 1'b0;
         avail_nxt[c] = '0;
-        rptr_nxt[c]  = '0;
+        rptr_nxt[c] = '0;
       end
     end
   end
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      o_state_ready[c] = (32'(qcnt_r[c]) < CAR_QUEUE);
+      o_state_ready[c] = (32'(queue_count_r[c]) < CAR_QUEUE);
     end
   end
 
@@ -333,13 +333,13 @@ module wfec_dmd_car_out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < CHANNELS; c++) begin
-        qcnt_r[c]  <= '0;
+        queue_count_r[c] <= '0;
         avail_r[c] <= '0;
-        rptr_r[c]  <= '0;
+        rptr_r[c] <= '0;
       end
       run_r <= '0;
       ready_r <= '0;
-      rr_r <= '0;
+      turn_r <= '0;
       p_valid_r <= 1'b0;
       q_valid_r <= 1'b0;
       s1_valid_r <= 1'b0;
@@ -351,12 +351,12 @@ module wfec_dmd_car_out
       s2_valid_r <= s1_valid_r;
       s3_valid_r <= s2_valid_r;
       s4_valid_r <= s3_valid_r;
-      qcnt_r <= qcnt_nxt;
+      queue_count_r <= queue_count_nxt;
       avail_r <= avail_nxt;
       rptr_r <= rptr_nxt;
       run_r <= run_nxt;
       ready_r <= ready_nxt;
-      rr_r <= rr_nxt;
+      turn_r <= turn_nxt;
       p_valid_r <= p_valid_nxt;
       q_valid_r <= p_valid_r && !i_stop[p_ch_r];
     end
@@ -366,10 +366,10 @@ module wfec_dmd_car_out
     queue_r <= queue_nxt;
     ph_r <= ph_nxt;
     freq_r <= freq_nxt;
-    serr_r <= serr_nxt;
+    state_err_r <= state_err_nxt;
     idx_r <= idx_nxt;
     left_r <= left_nxt;
-    tgrp_r <= tgrp_nxt;
+    group_start_r <= group_start_nxt;
     p_ch_r <= p_ch_nxt;
     p_th_r <= p_th_nxt;
     p_freq_r <= p_freq_nxt;
@@ -382,7 +382,7 @@ module wfec_dmd_car_out
     q_err_r <= p_err_r;
     s1_ch_r <= issue_ch;
     s1_k_r <= issue_k;
-    s1_err_r <= serr_r[issue_ch];
+    s1_err_r <= state_err_r[issue_ch];
     s1_last_r <= issue_last;
     s1_epoch_r <= i_epoch[issue_ch];
     s2_ch_r <= s1_ch_r;
@@ -410,10 +410,10 @@ module wfec_dmd_car_out
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < CHANNELS; c++) begin : g_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(qcnt_r[c]) <= CAR_QUEUE);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r[c]) <= CAR_QUEUE);
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(avail_r[c]) <= SSTORE_DEPTH);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        run_r[c] && ready_r[c] |-> qcnt_r[c] != '0);
+        run_r[c] && ready_r[c] |-> queue_count_r[c] != '0);
   end
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_valid_r |-> !out_full || out_pop);
   for (genvar c = 0; c < CHANNELS; c++) begin : g_pending
