@@ -64,21 +64,21 @@ module wfec_dmd_demap
   logic [AXI_DW-1:0] word_nxt[CHANNELS];
   logic [1:0] pos_r[CHANNELS];
   logic [1:0] pos_nxt[CHANNELS];
-  logic [CHANNELS-1:0] werr_r, werr_nxt;
+  logic [CHANNELS-1:0] word_err_r, word_err_nxt;
   logic [CHANNELS-1:0] live_r, live_nxt;
   logic [AXI_AW-1:0] addr_r[CHANNELS];
   logic [AXI_AW-1:0] addr_nxt[CHANNELS];
-  logic [WORDS_W-1:0] wleft_r[CHANNELS];
-  logic [WORDS_W-1:0] wleft_nxt[CHANNELS];
+  logic [WORDS_W-1:0] words_left_r[CHANNELS];
+  logic [WORDS_W-1:0] words_left_nxt[CHANNELS];
   logic [3:0] pad_r[CHANNELS];
   logic [3:0] pad_nxt[CHANNELS];
   logic [SLOT_PTR_W-1:0] wptr_r[CHANNELS];
   logic [SLOT_PTR_W-1:0] wptr_nxt[CHANNELS];
-  logic [SLOT_PTR_W-1:0] cptr_r[CHANNELS];
-  logic [SLOT_PTR_W-1:0] cptr_nxt[CHANNELS];
+  logic [SLOT_PTR_W-1:0] covered_ptr_r[CHANNELS];
+  logic [SLOT_PTR_W-1:0] covered_ptr_nxt[CHANNELS];
   logic [SLOT_PTR_W-1:0] rptr_r[CHANNELS];
   logic [SLOT_PTR_W-1:0] rptr_nxt[CHANNELS];
-  logic [CH_W-1:0] rr_r, rr_nxt;
+  logic [CH_W-1:0] turn_r, turn_nxt;
   logic inject_pend_r, inject_pend_nxt;
 
   // beat reader
@@ -148,9 +148,9 @@ module wfec_dmd_demap
       to_boundary  = 10'd512 - {1'b0, addr_r[c][11:3]};
       req_beats[c] = BEAT_W'(AXI_MAX_BEATS);
       if (32'(to_boundary) < AXI_MAX_BEATS) req_beats[c] = BEAT_W'(to_boundary);
-      if (32'(wleft_r[c]) < 32'(req_beats[c])) req_beats[c] = BEAT_W'(wleft_r[c]);
-      pend = wptr_r[c] - cptr_r[c];
-      req_ready[c] = live_r[c] && !i_stop[c] && (wleft_r[c] != '0) && (32'(pend) >= 32'(req_beats[c]));
+      if (32'(words_left_r[c]) < 32'(req_beats[c])) req_beats[c] = BEAT_W'(words_left_r[c]);
+      pend = wptr_r[c] - covered_ptr_r[c];
+      req_ready[c] = live_r[c] && !i_stop[c] && (words_left_r[c] != '0) && (32'(pend) >= 32'(req_beats[c]));
     end
   end
 
@@ -159,7 +159,7 @@ module wfec_dmd_demap
     form_ch = '0;
     for (int n = CHANNELS - 1; n >= 0; n--) begin
       logic [CH_W-1:0] c;
-      c = rr_r + CH_W'(n);
+      c = turn_r + CH_W'(n);
       if (req_ready[c] && !req_full && !job_full) begin
         form = 1'b1;
         form_ch = c;
@@ -172,10 +172,10 @@ module wfec_dmd_demap
     req_in.addr = addr_r[form_ch];
     req_in.beats = req_beats[form_ch];
     req_in.ch = form_ch;
-    req_in.last = (32'(wleft_r[form_ch]) == 32'(req_beats[form_ch]));
+    req_in.last = (32'(words_left_r[form_ch]) == 32'(req_beats[form_ch]));
     req_in.pad_bytes = req_in.last ? pad_r[form_ch] : 4'd0;
     job_in.ch = form_ch;
-    job_in.slot = cptr_r[form_ch][OUT_SLOT_W-1:0];
+    job_in.slot = covered_ptr_r[form_ch][OUT_SLOT_W-1:0];
     job_in.beats = req_beats[form_ch];
   end
 
@@ -190,45 +190,45 @@ module wfec_dmd_demap
   always_comb begin
     word_nxt = word_r;
     pos_nxt = pos_r;
-    werr_nxt = werr_r;
+    word_err_nxt = word_err_r;
     live_nxt = live_r;
     addr_nxt = addr_r;
-    wleft_nxt = wleft_r;
+    words_left_nxt = words_left_r;
     pad_nxt = pad_r;
     wptr_nxt = wptr_r;
-    cptr_nxt = cptr_r;
+    covered_ptr_nxt = covered_ptr_r;
     rptr_nxt = rptr_r;
-    rr_nxt = rr_r;
+    turn_nxt = turn_r;
     buf_we = 1'b0;
     buf_waddr = {d3_ch_r, wptr_r[d3_ch_r][OUT_SLOT_W-1:0]};
     buf_wdata = '0;
 
     if (d3_valid_r && !i_stop[d3_ch_r]) begin
       if (!live_r[d3_ch_r]) begin
-        live_nxt[d3_ch_r]  = 1'b1;
-        addr_nxt[d3_ch_r]  = i_active[d3_ch_r].out_addr;
-        wleft_nxt[d3_ch_r] = WORDS_W'((ndata + NDATA_W'(3)) >> 2);
-        pad_nxt[d3_ch_r]   = {1'b0, 2'(-ndata[1:0]), 1'b0};
+        live_nxt[d3_ch_r] = 1'b1;
+        addr_nxt[d3_ch_r] = i_active[d3_ch_r].out_addr;
+        words_left_nxt[d3_ch_r] = WORDS_W'((ndata + NDATA_W'(3)) >> 2);
+        pad_nxt[d3_ch_r] = {1'b0, 2'(-ndata[1:0]), 1'b0};
       end
-      buf_wdata = {word, werr_r[d3_ch_r] || d3_err_r};
+      buf_wdata = {word, word_err_r[d3_ch_r] || d3_err_r};
       if (pos_r[d3_ch_r] == 2'd3 || d3_last_r) begin
         buf_we = 1'b1;
         wptr_nxt[d3_ch_r] = wptr_r[d3_ch_r] + 1'b1;
         word_nxt[d3_ch_r] = '0;
         pos_nxt[d3_ch_r] = '0;
-        werr_nxt[d3_ch_r] = 1'b0;
+        word_err_nxt[d3_ch_r] = 1'b0;
       end else begin
         word_nxt[d3_ch_r] = word;
-        pos_nxt[d3_ch_r]  = pos_r[d3_ch_r] + 1'b1;
-        werr_nxt[d3_ch_r] = werr_r[d3_ch_r] || d3_err_r;
+        pos_nxt[d3_ch_r] = pos_r[d3_ch_r] + 1'b1;
+        word_err_nxt[d3_ch_r] = word_err_r[d3_ch_r] || d3_err_r;
       end
     end
 
     if (form) begin
-      rr_nxt = form_ch + 1'b1;
+      turn_nxt = form_ch + 1'b1;
       addr_nxt[form_ch] = addr_r[form_ch] + AXI_AW'({req_beats[form_ch], 3'd0});
-      wleft_nxt[form_ch] = wleft_r[form_ch] - WORDS_W'(req_beats[form_ch]);
-      cptr_nxt[form_ch] = cptr_r[form_ch] + SLOT_PTR_W'(req_beats[form_ch]);
+      words_left_nxt[form_ch] = words_left_r[form_ch] - WORDS_W'(req_beats[form_ch]);
+      covered_ptr_nxt[form_ch] = covered_ptr_r[form_ch] + SLOT_PTR_W'(req_beats[form_ch]);
       if (req_in.last) live_nxt[form_ch] = 1'b0;
     end
 
@@ -238,10 +238,10 @@ module wfec_dmd_demap
     for (int c = 0; c < CHANNELS; c++) begin
       if (i_stop[c]) begin
         live_nxt[c] = 1'b0;
-        pos_nxt[c]  = '0;
+        pos_nxt[c] = '0;
         word_nxt[c] = '0;
-        werr_nxt[c] = 1'b0;
-        wptr_nxt[c] = cptr_nxt[c];
+        word_err_nxt[c] = 1'b0;
+        wptr_nxt[c] = covered_ptr_nxt[c];
       end
     end
   end
@@ -349,14 +349,14 @@ module wfec_dmd_demap
       d2_valid_r <= 1'b0;
       d3_valid_r <= 1'b0;
       for (int c = 0; c < CHANNELS; c++) begin
-        pos_r[c]  <= '0;
+        pos_r[c] <= '0;
         wptr_r[c] <= '0;
-        cptr_r[c] <= '0;
+        covered_ptr_r[c] <= '0;
         rptr_r[c] <= '0;
       end
-      werr_r <= '0;
+      word_err_r <= '0;
       live_r <= '0;
-      rr_r <= '0;
+      turn_r <= '0;
       inject_pend_r <= 1'b0;
       beat_r <= '0;
       rd_valid_r <= 1'b0;
@@ -368,11 +368,11 @@ module wfec_dmd_demap
       d3_valid_r <= d3_valid_nxt;
       pos_r <= pos_nxt;
       wptr_r <= wptr_nxt;
-      cptr_r <= cptr_nxt;
+      covered_ptr_r <= covered_ptr_nxt;
       rptr_r <= rptr_nxt;
-      werr_r <= werr_nxt;
+      word_err_r <= word_err_nxt;
       live_r <= live_nxt;
-      rr_r <= rr_nxt;
+      turn_r <= turn_nxt;
       inject_pend_r <= inject_pend_nxt;
       beat_r <= beat_nxt;
       rd_valid_r <= rd_valid_nxt;
@@ -397,7 +397,7 @@ module wfec_dmd_demap
     d3_err_r <= d2_err_r;
     word_r <= word_nxt;
     addr_r <= addr_nxt;
-    wleft_r <= wleft_nxt;
+    words_left_r <= words_left_nxt;
     pad_r <= pad_nxt;
     rd_ch_r <= rd_ch_nxt;
     rd2_ch_r <= rd_ch_r;
