@@ -152,7 +152,8 @@ Pilot fit
 Bursts with ``J >= 1`` refine the UW estimate with every pilot block. The fit
 state is a phase ``th`` (turn units of ``2**-20``, modulo ``2**20``) at the
 centre of the newest point and a frequency ``wb`` (turn units of ``2**-20`` per
-block spacing, 32 bits signed). It is started from the UW:
+block spacing, 32 bits signed and kept modulo ``2**32``). It is started from
+the UW:
 
 * ``th = (th_uw + rnd(w_uw * (uw_len - Pl), 9)) mod 2**20``, which is the UW
   line at doubled position ``C(1) - 2 S``, one spacing ahead of block 1,
@@ -220,12 +221,12 @@ has been read from the store, so the next burst of the channel never meets the
 tail of the previous one. It is also low on every channel while the queue of
 phase points waiting for the fit holds more than five points. Between bursts
 it stays low until no symbol or phase point of the previous burst, finished or
-stopped, is left in the unit. With ``L`` chosen
-as above, ``(L + 1) * Pp <= 512`` and a burst never waits for space that only
-its own release could free.
+stopped, is left in the unit. With ``L`` chosen as above,
+``(L + 1) * Pp <= 512`` and a burst never waits for space that only its own
+release could free.
 
-The unit keeps ``w(j)`` modulo ``2**29``. Because ``2 t - C`` is an integer,
-this leaves every phase ``ph`` unchanged.
+The unit keeps ``w(j)`` modulo ``2**29``. This changes ``w * (2 t - C)`` by a
+multiple of ``2**29`` at most, so every phase ``ph`` is unchanged.
 
 Throughput
 ~~~~~~~~~~
