@@ -26,7 +26,7 @@ PPM_SPAN = 100.0
 SLIP_ANGLE = np.pi / 4
 SLIP_SHARE = 0.02
 TARGET = 1e-3
-THRESHOLD = 0.2
+THRESHOLD = 0.25
 SEED = 5150
 CHUNK = 50
 TRIALS = 400
@@ -84,7 +84,7 @@ def run_chunk(args):
     for name in names:
         phase = float_rx.carrier_phase(trk.symbols, kinds, known, uw, acq.freq,
                                        VARIANTS[name])
-        err = float_rx._wrap(phase[:, data] - truth_phase)
+        err = float_rx.wrap_phase(phase[:, data] - truth_phase)
         share = np.mean(np.abs(err) > SLIP_ANGLE, axis=1)
         rms = np.sqrt(np.mean(err ** 2, axis=1))
         out[name] = (int(np.sum(share > SLIP_SHARE)), float(np.max(share)),

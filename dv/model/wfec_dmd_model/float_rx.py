@@ -26,16 +26,16 @@ def mf_taps(beta=ROLL_OFF, r=None):
     """32 taps at 4 samples per symbol, unit energy.
 
     With r the CIC droop of that decimation is folded in: the taps are the
-    least-squares fit of RRC / CIC over the pass band and its edge.
+    least-squares fit of the RRC response over the CIC response, from DC to
+    half the 4-per-symbol rate.
     """
     t = (np.arange(MF_TAPS) - (MF_TAPS - 1) / 2) / 4
     taps = rrc(t, beta)
     if r is not None:
-        f = np.linspace(0, (1 + beta) / 8, 257)
-        want = np.sqrt(np.clip(_rc_spectrum(4 * f, beta), 0, None)) / cic_response(f, r)
+        f = np.linspace(0, 0.5, 513)
+        want = np.sqrt(_rc_spectrum(4 * f, beta)) / cic_response(f, r)
         basis = 2 * np.cos(2 * np.pi * f[:, None] * (np.arange(MF_TAPS // 2)[None, :] + 0.5))
-        half, *_ = np.linalg.lstsq(basis, want * np.abs(basis @ taps[MF_TAPS // 2:]).max()
-                                   / want.max(), rcond=None)
+        half, *_ = np.linalg.lstsq(basis, want, rcond=None)
         taps = np.concatenate([half[::-1], half])
     return taps / np.sqrt(np.sum(taps ** 2))
 
@@ -164,8 +164,8 @@ def farrow(y, pos):
 
 
 # loop gains for the Gardner error normalized by the UW power per symbol
-TRACK_KP = 4e-3
-TRACK_KI = 1e-5
+TRACK_KP = 2.0 ** -7
+TRACK_KI = 2.0 ** -16
 
 
 @dataclass
@@ -223,7 +223,7 @@ class CarrierFit:
     joint: bool = True
 
 
-def _wrap(a):
+def wrap_phase(a):
     return (a + np.pi) % (2 * np.pi) - np.pi
 
 
@@ -287,15 +287,18 @@ def carrier_phase(z, kinds, known, uw, freq, fit=CarrierFit()):
     n_blk = int(block.max())
     for i in range(1, n_uw):
         pred = phi[:, i - 1] + freq * (t[i] - t[i - 1])
-        phi[:, i] = pred + _wrap(raw[:, i] - pred)
+        phi[:, i] = pred + wrap_phase(raw[:, i] - pred)
 
     def unwrap_from(phi, first):
         for i in range(first, len(t)):
             sel = _window(block, block[i] - 1, fit.past)
             sel &= np.arange(len(t)) < i
-            coef, tref = _fit(phi, t, w, sel, 1)
-            pred = _eval(coef, tref, t[i])[:, 0]
-            phi[:, i] = pred + _wrap(raw[:, i] - pred)
+            if np.sum(sel) == 1:
+                pred = phi[:, sel][:, 0] + freq * (t[i] - t[sel][0])
+            else:
+                coef, tref = _fit(phi, t, w, sel, 1)
+                pred = _eval(coef, tref, t[i])[:, 0]
+            phi[:, i] = pred + wrap_phase(raw[:, i] - pred)
         return phi
 
     if n_blk and fit.joint:
