@@ -109,8 +109,8 @@ def main():
     print(f'{trials} bursts, Es/N0 {ESN0_DB} dB, {N_DATA} data symbols, UW {UW_LEN}, '
           f'pilots {PILOT_LEN} per {PILOT_PERIOD}, seed {args.seed}, '
           f'{time.time() - began:.0f} s')
-    print(f'acquisition failures (no UW, or start off by more than half a symbol), counted in the slips too: '
-          f'{sum(r["acq_fail"] for r in results)}')
+    print(f'acquisition failures (no UW, or start off by more than half a symbol), '
+          f'also counted as slips: {sum(r["acq_fail"] for r in results)}')
     print(f'{"variant":16s} {"slipped":>8s} {"rate":>9s} {"any>45":>7s} '
           f'{"worst share":>11s} {"mean rms deg":>12s}')
     ok = True

@@ -116,7 +116,8 @@ def acquire(y, nominal, uw, window, threshold):
     index = cand[:, :, None] + 2 * np.arange(length)[None, None, :]
     rows = np.arange(y.shape[0])[:, None, None]
     s = y[rows, index]
-    seg = (s * np.conj(uw)[None, None, :]).reshape(s.shape[0], len(offsets), groups, SEGMENT).sum(-1)
+    seg = (s * np.conj(uw)[None, None, :]).reshape(
+        s.shape[0], len(offsets), groups, SEGMENT).sum(-1)
     metric = np.sum(np.abs(seg) ** 2, axis=-1)
     power = np.sum(np.abs(s) ** 2, axis=-1)
     inner = metric[:, 1:-1]
