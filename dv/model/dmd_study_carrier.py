@@ -26,7 +26,7 @@ PPM_SPAN = 100.0
 SLIP_ANGLE = np.pi / 4
 SLIP_SHARE = 0.02
 TARGET = 1e-3
-THRESHOLD = 0.2
+THRESHOLD = 0.25
 SEED = 5150
 CHUNK = 50
 TRIALS = 400
@@ -84,7 +84,7 @@ def run_chunk(args):
     for name in names:
         phase = float_rx.carrier_phase(trk.symbols, kinds, known, uw, acq.freq,
                                        VARIANTS[name])
-        err = float_rx._wrap(phase[:, data] - truth_phase)
+        err = float_rx.wrap_phase(phase[:, data] - truth_phase)
         share = np.mean(np.abs(err) > SLIP_ANGLE, axis=1)
         rms = np.sqrt(np.mean(err ** 2, axis=1))
         out[name] = (int(np.sum(share > SLIP_SHARE)), float(np.max(share)),
@@ -109,8 +109,8 @@ def main():
     print(f'{trials} bursts, Es/N0 {ESN0_DB} dB, {N_DATA} data symbols, UW {UW_LEN}, '
           f'pilots {PILOT_LEN} per {PILOT_PERIOD}, seed {args.seed}, '
           f'{time.time() - began:.0f} s')
-    print(f'acquisition failures (no UW, or start off by more than half a symbol), counted in the slips too: '
-          f'{sum(r["acq_fail"] for r in results)}')
+    print(f'acquisition failures (no UW, or start off by more than half a symbol), '
+          f'also counted as slips: {sum(r["acq_fail"] for r in results)}')
     print(f'{"variant":16s} {"slipped":>8s} {"rate":>9s} {"any>45":>7s} '
           f'{"worst share":>11s} {"mean rms deg":>12s}')
     ok = True
