@@ -136,3 +136,67 @@ Lesser points, also fixed in the plan: an ``ABORT`` naming a job whose
 completion record is formed is an abort miss, the phase bit starts at 1 after
 ring initialization, and a watchdog flush that cannot drain halts the engine
 with a bus-hang cause.
+
+Demodulator
+-----------
+
+The demodulator's plan was reviewed in the same way before its design work,
+by a reviewer who worked concrete cases through it and ran floating-point
+trials of the detector and the carrier loop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - no.
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - Channel 0 at R = 4, channels 1 to 7 at R = 28, 64-symbol UWs, W = 8,
+       channel 0's window closing one cycle after the others. Served in
+       window-close order, channel 0 waits seven acquisitions and its window
+       start is overwritten during its own acquisition.
+     - high
+     - Acquisition serves the waiting burst with the earliest deadline. The
+       history bound is shown for every mix of R that the load rule accepts,
+       with the stall allowance per R.
+     - ``dmd_edf``, ``dv/unit/dmd_acq`` (service order),
+       ``dv/unit/dmd_front`` (the mix of the case),
+       ``dv/model/dmd_study_history.py``
+   * - D2
+     - Bursts of 2,487 data symbols at Es/N0 = -0.43 dB. A decision-directed
+       QPSK loop started from the UW's frequency estimate falls into a 90
+       degree false lock on most bursts.
+     - high
+     - Feed-forward carrier recovery from the UW and pilot blocks with three
+       blocks of look-ahead through a symbol store of 512 symbols per channel.
+     - ``dv/model/dmd_study_carrier.py`` (floating point),
+       ``dv/model/dmd_study_car_fixed.py`` (fixed point),
+       ``dv/unit/dmd_car``
+   * - D3
+     - A 9,216-symbol burst runs on a channel at R = 256. The pending burst
+       behind it is aborted, or the next descriptor of the channel is illegal.
+       In ring order its report waits about 9.5 million cycles.
+     - medium
+     - A burst that never becomes active reports at once, ahead of older
+       bursts. Every descriptor is checked when it arrives, so an illegal one
+       neither takes a slot nor holds dispatch.
+     - ``dv/unit/dmd_ctrl``, ``dmd_abort_illegal``
+   * - D4
+     - W = 0 with a 64-symbol UW. The fractional timing uses neighbours half a
+       symbol outside the span that the buffer keeps, so the result depends on
+       other channels' traffic.
+     - medium
+     - The span includes one sample on each side and the interpolator's lead
+       and lag, and the buffer holds it from arming.
+     - ``dmd_window_edges``, ``dv/unit/dmd_acq`` (W = 0 and both edges)
+   * - D5
+     - A parity injection into a coefficient RAM fails every later burst on
+       the channels that use the set until firmware rewrites it.
+     - medium
+     - Coefficient sets and the UW table are registers that read back. A bad
+       matched-filter delay-line word marks the samples that use it and
+       leaves within 32 samples.
+     - ``dmd_err_parity_mf``, ``dv/unit/dmd_front`` (parity injection)
