@@ -26,16 +26,17 @@ def mf_taps(beta=ROLL_OFF, r=None):
     """32 taps at 4 samples per symbol, unit energy.
 
     With r the CIC droop of that decimation is folded in: the taps are the
-    least-squares fit of RRC / CIC over the pass band and its edge.
+    least-squares fit of RRC / CIC over the whole band, zero above the band edge.
     """
     t = (np.arange(MF_TAPS) - (MF_TAPS - 1) / 2) / 4
     taps = rrc(t, beta)
     if r is not None:
-        f = np.linspace(0, (1 + beta) / 8, 257)
+        # a fit over the pass band alone is unconstrained in the stop band and gives a
+        # high-pass filter, so the stop band is fitted to zero as well
+        f = np.linspace(0, 0.5, 1025)
         want = np.sqrt(np.clip(_rc_spectrum(4 * f, beta), 0, None)) / cic_response(f, r)
         basis = 2 * np.cos(2 * np.pi * f[:, None] * (np.arange(MF_TAPS // 2)[None, :] + 0.5))
-        half, *_ = np.linalg.lstsq(basis, want * np.abs(basis @ taps[MF_TAPS // 2:]).max()
-                                   / want.max(), rcond=None)
+        half, *_ = np.linalg.lstsq(basis, want, rcond=None)
         taps = np.concatenate([half[::-1], half])
     return taps / np.sqrt(np.sum(taps ** 2))
 
