@@ -15,21 +15,25 @@ for _entry in sys.path:
     if os.path.isdir(_folder) and _folder not in list(wfec_dmd_model.__path__):
         wfec_dmd_model.__path__.append(_folder)
 
-from wfec_dmd_model import acq, car, channel, demap, descriptor, float_rx, frontend  # noqa: E402
+from wfec_dmd_model import block, car, channel, demap, descriptor, float_rx, frontend  # noqa: E402
 from wfec_dmd_model import mfilter, regs, report, trk  # noqa: E402
 
 MASK32 = 0xFFFF_FFFF
 FILL = 0xA5
 GUARD = 16
-GAP = 32
+GAP = 64
 LONG_GAP = 4000
+
+# commands of an event start this many lines before the end of its gap
+GAP_LEAD = 24
 SETTLE = 64
 
 # report status
 OK, BUS, PARITY, ILLEGAL, WATCHDOG, ABORT, NO_UW, LATE, OVERRUN = range(9)
 
 # statuses of bursts that became running, which keep ring order on their channel
-RAN = {'ok', 'llr_bus', 'llr_parity', 'watchdog', 'abort_running', 'no_uw', 'overrun'}
+RAN = {'ok', 'llr_bus', 'llr_parity', 'acq_parity', 'watchdog', 'abort_running', 'no_uw',
+       'overrun'}
 
 # a burst that never ran reports before an older running burst of its channel when the
 # older one still needs this many input samples after the younger one ends
@@ -287,6 +291,14 @@ def _released_data(layout, kinds, produced):
     return released
 
 
+def regs_uw_words(case):
+    """The 16 UW words as the script writes them, unwritten slots zero."""
+    words = [0] * 16
+    for slot in case.uw_slots:
+        words[4 * slot:4 * slot + 4] = regs.uw_words(case.uw_table[slot])
+    return words
+
+
 def _descriptor_words(case, b):
     c = case.channels[b['ch']]
     uw_len, n, pl, pp = _burst_layout(b)
@@ -384,31 +396,26 @@ def _predict(case, b):
                       report=zero._replace(status=ABORT, detail=detail)._asdict())
         return expect
 
-    # acquisition
+    # acquisition, tracking and carrier
     buffer = case.buffer[(b['ch'], b['interval'])]
-    bits = case.uw_table[d.uw_index, :uw_len]
-    result = acq.acquire(buffer['i'], buffer['q'], converted.nominal, d.w, bits,
-                         case.threshold, buffer['err'])
-    gain = d.gain if d.gain_fixed else result.gain
-    filled = zero._replace(metric=result.metric, threshold=result.thr_prod,
-                           offset=result.offset, frequency=acq.wrap(result.freq, 16),
-                           phase_est=acq.wrap(result.phase, 16), amplitude=result.amp,
-                           esn0=result.esn0, gain=gain)
+    settings = block.Settings(uw_words=regs_uw_words(case), threshold=case.threshold,
+                              loop_gain=regs.loop_gain_value(case.kp, case.ki))
+    result, track, carrier = block.run_burst(settings, (buffer['i'], buffer['q']), d,
+                                             converted, buffer['err'])
+    fields = block.acq_fields(result, d)
+    gain = fields['gain']
+    filled = zero._replace(**fields)
     expect['acq'] = result._asdict()
     if b.get('expect_found', True) != bool(result.found):
         raise ValueError(f'burst {b["name"]}: the model gives found={result.found}')
-    if not result.found:
-        expect.update(kind='no_uw', report=filled._replace(status=NO_UW)._asdict())
-        return expect
     if result.err:
         expect.update(kind='acq_parity', report=filled._replace(status=PARITY, detail=1)._asdict())
         return expect
+    if not result.found:
+        expect.update(kind='no_uw', report=filled._replace(status=NO_UW)._asdict())
+        return expect
 
-    # tracking, carrier and LLRs
-    count = trk.symbol_count(uw_len, n, pl, pp)
-    track = trk.track(buffer['i'], buffer['q'], result.start, result.frac, case.kp, case.ki,
-                      count, buffer['err'])
-    carrier = car.carrier(track.i, track.q, bits, n, pl, pp, track.err)
+    # LLRs
     layout = car.layout(uw_len, n, pl, pp)
     symbol_err = carrier.err.copy()
     marked = _symbol_injection(case, b, track.positions, layout)
@@ -625,7 +632,10 @@ def _build_phase(spec, out_dir, prefix, first, last):
     snapshots = []
     reported = 0
     for time in sorted(t for t in timed if t):
-        script.add('at_line', starts[time] + 1)
+        # Samples still in the lanes, filters and tracker when the gap starts would meet a
+        # disable or injection at an unknown point, so the commands wait until the gap has
+        # drained the pipeline.
+        script.add('at_line', starts[time] + gaps[time] - GAP_LEAD)
         for kind, item in timed[time]:
             if kind == 'event':
                 _event_commands(case, script, item, enable)
