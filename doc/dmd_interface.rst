@@ -351,7 +351,8 @@ base value during the conversion, and all quantities exact integers:
 * ``S = now + d``, where ``d`` is ``(start - now) mod 2**32`` read as a
   signed 32-bit value, so ``start`` must lie within ``2**31`` samples of the
   time at which the descriptor is checked.
-* ``x = S - T0_c``.
+* ``x = S - T0_c``, computed as ``d + ((now - T0_c) mod 2**48)``, which stays
+  exact when ``T0_c`` is negative or the time base has wrapped since the enable.
 * ``nominal = floor((x + R) / (2 * R))``, the sample nearest to ``S`` with
   halves rounded up, or late when ``x + R`` is negative.
 * ``window = nominal - 2 * W``, the earliest candidate.

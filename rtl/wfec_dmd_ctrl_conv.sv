@@ -48,18 +48,20 @@ module wfec_dmd_ctrl_conv
   logic [TIME_W-1:0] factor_r, factor_nxt;
   logic [TIME_W-1:0] product_r, product_nxt;
 
+  logic [TB_W-1:0] elapsed;
   logic signed [NUM_W-1:0] offset;
-  logic signed [NUM_W-1:0] when;
   logic signed [NUM_W-1:0] numer;
   logic [REM_W-1:0] trial;
   logic [QUOT_W-1:0] edge_min;
   logic [SIDX_W-1:0] window;
   logic [SIDX_W-1:0] span;
 
-  // start time widened around the present time, then measured from sample 0
+  // start time measured from sample 0
+  // The distance from sample 0 to now is taken modulo 2**48 before it is widened, because
+  // sample 0 lies before time 0 after an early enable and the time base wraps.
+  assign elapsed = i_now - i_t0;
   assign offset = NUM_W'(signed'(i_begin - i_now[TIME_W-1:0]));
-  assign when = signed'(NUM_W'(i_now)) + offset;
-  assign numer = when - signed'(NUM_W'(i_t0)) + signed'(NUM_W'(i_r));
+  assign numer = signed'(NUM_W'(elapsed)) + offset + signed'(NUM_W'(i_r));
 
   assign trial = {rem_r[REM_W-2:0], quot_r[QUOT_W-1]};
   assign edge_min = QUOT_W'(2 * 32'(w_r) + 1 + SPAN_LEAD);
