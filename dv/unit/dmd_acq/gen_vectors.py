@@ -27,7 +27,12 @@ STOP_RUNNING = 2
 def expected_result(yi, yq, err, s0, window, uw_idx, length, table, threshold):
     """The model's acquisition result for the samples y(s0 + t), t = 0 .. 4W + 2L."""
     from wfec_dmd_model import acq
-    return acq.acquire(yi, yq, err, s0, window, uw_idx, length, table, threshold)
+
+    # the model indexes a channel's samples by buffer index, so the slice is placed at index 0
+    result = acq.acquire(yi, yq, 2 * window + 1, window, table[uw_idx, :length], threshold, err)
+    if result.found:
+        result = result._replace(start=(result.start + s0) & 0xFFFFFFFF)
+    return result._asdict()
 
 
 def stream(rng, window, length, uw_idx, table, esn0_db, rms, edge):
