@@ -476,15 +476,19 @@ def _predict(case, b):
 def _end_times(case, expected_bursts):
     """Input sample time at which each burst that never ran ends, by a walk of dispatch.
 
-    Only the oldest undispatched descriptor is checked, and it waits while its channel has
-    a pending burst, so a burst that never ran can end long after its doorbell.
+    A descriptor that fails its read or its checks ends when its read arrives. The others
+    are converted in ring order and wait while their channel has a pending burst, so a
+    late one can end long after its doorbell.
     """
     cursor = 0
     armed = {}
     finished = {}
     for b, e in sorted(zip(case.bursts, expected_bursts), key=lambda pair: pair[0]['pointer']):
         cursor = max(cursor, e['ring_at'])
-        if e['kind'] in ('illegal', 'desc_bus', 'desc_parity') or 'interval' not in b:
+        if e['kind'] in ('illegal', 'desc_bus', 'desc_parity'):
+            e['ends_at'] = e['ring_at']
+            continue
+        if 'interval' not in b:
             e['ends_at'] = cursor
             continue
         ch = b['ch']
