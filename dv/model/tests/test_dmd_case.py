@@ -179,3 +179,64 @@ def test_prefix_beyond_a_stop_is_found(built):
     plan.update(plan_copy)
     problems = dmd_case.compare(expected, out)
     assert any('requests 0 to' in p for p in problems), problems
+
+
+def plain(spec):
+    """A one-phase case without events, faults or forced outcomes, rung at time 0."""
+    if 'phases' in spec or spec.get('events'):
+        return False
+    return all(not ({'desc_fault', 'llr_error', 'expect', 'ring_at', 'pointer', 'raw'} & set(b))
+               for b in spec.get('bursts', []))
+
+
+PLAIN = [name for name in NAMES
+         if plain(json.loads((CASES / f'{name}.json').read_text()))]
+
+
+def test_some_cases_are_plain():
+    assert len(PLAIN) >= 5, PLAIN
+
+
+@pytest.mark.parametrize('name', PLAIN)
+def test_case_agrees_with_the_burst_level_run(name):
+    """The builder's reports and LLR bytes against block.run on the same input stream."""
+    from wfec_dmd_model import block, descriptor, regs
+
+    spec = json.loads((CASES / f'{name}.json').read_text())
+    if 'random' in spec:
+        spec = dmd_case.random_spec(spec['random'])
+    case = dmd_case.Case(spec)
+    dmd_case._place(case)
+    dmd_case._generate(case)
+    sets = case.coefficient_sets()
+    dmd_case._buffers(case, sets)
+    expected = [dmd_case._predict(case, b) for b in case.bursts]
+
+    settings = block.Settings(
+        ch_enable=sum(1 << ch for ch in case.channels),
+        coef_words=regs.coef_words(sets), uw_words=dmd_case.regs_uw_words(case),
+        uw_written=[slot in case.uw_slots for slot in range(4)],
+        threshold=case.threshold, loop_gain=regs.loop_gain_value(case.kp, case.ki),
+        desc_base=case.desc_base, rpt_base=case.rpt_base, ring_log2=case.ring_log2)
+    for ch, c in case.channels.items():
+        settings.channels[ch] = block.ChannelSettings(
+            r=c['r'], gain=dmd_case.number(c['gain']), cset=c.get('cset', 0),
+            nco=regs.nco_word(c.get('freq', 0.0)), enable_time=0)
+    memory = block.Memory()
+    for b in case.bursts:
+        words = dmd_case._descriptor_words(case, b)
+        memory.write(case.desc_base + 32 * (b['pointer'] % case.ring_size),
+                     descriptor.to_bytes(words))
+    results = block.run(settings, memory, case.xi, case.xq, 0, len(case.bursts))
+
+    assert len(results) == len(expected)
+    for got, want in zip(results, expected):
+        fields = got.report._asdict()
+        for key, value in want['report'].items():
+            if key in got.free_fields:
+                continue
+            assert fields[key] == value, (want['name'], key, fields[key], value)
+        if want['llr'] is not None:
+            data = bytes.fromhex(want['llr']['data'])
+            written = b''.join(bytes(chunk) for _, chunk in got.writes)
+            assert written == data[:len(written)] and len(written) == len(data), want['name']
