@@ -622,6 +622,9 @@ def _build_phase(spec, out_dir, prefix, first, last):
         script.write(regs.DESC_TAIL, tail % (2 * case.ring_size))
 
     enable = sum(1 << ch for ch in case.channels if case.interval_of(ch, 0) is not None)
+    rates = [case.channels[ch]['r'] if ch in case.channels else 4 for ch in range(8)]
+    if regs.enable_refused(enable, rates):
+        raise ValueError(f'the load rule refuses CH_ENABLE {enable:02x}')
     script.write(regs.CH_ENABLE, enable)
     script.write(regs.CTRL, 1)
     first = [b for kind, b in timed.get(0, []) if kind == 'ring']
@@ -920,8 +923,11 @@ def random_spec(options):
     channels = []
     load = 0.0
     frequencies = np.linspace(-0.4, 0.4, 8)
-    for ch in rng.permutation(8)[:options.get('channels', 4)]:
-        r = int(rng.choice([x for x in rates if load + 1 / x <= 1] or [256]))
+    count = options.get('channels', 4)
+    for left, ch in zip(range(count, 0, -1), rng.permutation(8)[:count]):
+        # every later channel keeps room for R = 256, so the load rule never refuses the set
+        room = 1 - (left - 1) / 256
+        r = int(rng.choice([x for x in rates if load + 1 / x <= room] or [256]))
         load += 1 / r
         channels.append({'ch': int(ch), 'r': r, 'freq': float(frequencies[ch]),
                          'cset': int(rng.integers(0, 2))})
