@@ -259,11 +259,15 @@ def _symbol_injection(case, b, positions, layout):
 
         # the tracker has caught up in the long gap, so the next symbol is the first one
         # whose samples are not yet written
-        first = next(k for k, m in enumerate(positions) if m + 3 > written)
+        first = next((k for k, m in enumerate(positions) if m + 3 > written), None)
+        if first is None:
+            raise ValueError(f'burst {b["name"]} has every symbol before the injection')
         kinds = trk.symbol_kinds(layout.uw_length, layout.ndata, layout.pl, layout.pp)
         data_index = np.cumsum(kinds == 1) - 1
         if event['group'] == 3:
             later = [k for k in range(first, len(kinds)) if kinds[k] == 1]
+            if not later:
+                raise ValueError(f'burst {b["name"]} has no data symbol after the injection')
             return 'symbol', int(data_index[later[0]])
         released = _released_data(layout, kinds, first)
         return 'word', released // 4
