@@ -455,10 +455,11 @@ def _predict(case, b):
              and buffer['start'] <= number(e['at']) <= buffer['end']
              and number(e['at']) > ring_time]
     if stops:
-        highest = _requests_needing(case, b, track.positions, layout, number(stops[0]['at']))
+        stop = min(number(e['at']) for e in stops)
+        highest = _requests_needing(case, b, track.positions, layout, stop)
         if highest >= len(requests) - 1:
             raise ValueError(f'burst {b["name"]} has all its data before its stop')
-        expect.update(kind='abort_running',
+        expect.update(kind='abort_running', may_end=stop,
                       report=filled._replace(status=ABORT, detail=2)._asdict(),
                       llr=_llr_plan(case, b, data, requests, highest=highest))
         return expect
@@ -471,7 +472,8 @@ def _predict(case, b):
                       llr=_llr_plan(case, b, data, requests, highest=len(requests) - 2))
         return expect
 
-    expect.update(kind='ok', report=filled._replace(status=OK, rate=track.rate,
+    expect.update(kind='ok', may_end=b['data_end'],
+                  report=filled._replace(status=OK, rate=track.rate,
                                                     llr_bytes=2 * n)._asdict(),
                   llr=_llr_plan(case, b, data, requests, lowest=len(requests) - 1))
     return expect
@@ -890,15 +892,16 @@ def compare(expected, out_dir):
         if order != sorted(order):
             problems.append(f'channel {ch}: running bursts reported out of ring order')
 
-    # a burst that never ran reports ahead of an older running burst that is still far from
-    # its end, because it is reported as soon as it ends
+    # A burst that never ran reports ahead of an older running burst that is still far from
+    # its end, because it is reported as soon as it ends. A burst ended by an error or a
+    # timing-dependent stop may end as soon as it is armed.
     for young in expected['bursts']:
         if young['kind'] in RAN or young['name'] not in matched:
             continue
         for old in expected['bursts']:
             if (old['channel'] == young['channel'] and old['pointer'] < young['pointer']
                     and old['kind'] in RAN and old['name'] in matched
-                    and old.get('data_end', 0) - young['ends_at'] > ORDER_MARGIN
+                    and _may_end(old) - young['ends_at'] > ORDER_MARGIN
                     and matched[old['name']][0] < matched[young['name']][0]):
                 problems.append(f'burst {young["name"]} reported after the older running '
                                 f'burst {old["name"]}')
@@ -918,6 +921,11 @@ def compare(expected, out_dir):
             if int(resp) != 0 and not in_error:
                 problems.append(f'write at {address:08x} answered {resp} outside an error range')
     return problems
+
+
+def _may_end(e):
+    end = e.get('may_end')
+    return e.get('ends_at', 0) if end is None else end
 
 
 def random_spec(options):
