@@ -21,7 +21,8 @@ unit                      job
                           overrun detection, two read ports
 ``wfec_dmd_acq``          UW search, CFAR detection and burst estimates,
                           earliest deadline first
-``wfec_dmd_trk``          arming, interpolator and Gardner loop per channel
+``wfec_dmd_trk``          arming, word prefetch, interpolator and Gardner loop
+                          per channel
 ``wfec_dmd_car``          symbol store, UW and pilot phase estimates, fit and
                           derotation
 ``wfec_dmd_demap``        LLRs, packing, output buffer, LLR write requests

@@ -1157,8 +1157,8 @@ A pending burst of channel ``c`` is taken up in a cycle in which all of the
 following hold:
 
 * the slot is full and ``arm[c]`` is high;
-* the channel has no burst in the tracker, and no symbol of a stopped burst is
-  still in flight;
+* the channel has no burst in the tracker, and no symbol or read of a stopped
+  burst is still in flight;
 * ``stop[c]`` is low;
 * ``wr_idx[c] - span_start >= 0``.
 
@@ -1300,23 +1300,35 @@ then, and keeps its value after the burst until the next ``armed[c]``.
 Hold and read order
 ~~~~~~~~~~~~~~~~~~~
 
-Symbol ``k`` is read with two requests on ``trk_rd``, the words that hold
-samples ``m - 2`` and ``m + 2`` (``idx = (m - 2) & ~3`` and that plus 4), in
-this order. It starts only when ``wr_idx[c] - (m + 2) >= 1``. After the
-symbol's loop update ``hold_idx[c]`` is ``m - 2`` of the next position, so
-every sample that the next symbol needs stays held. ``hold_valid[c]`` is high
-from ``armed[c]`` until the burst leaves the tracker.
+A symbol uses the two buffer words that hold samples ``m - 2`` and ``m + 2``,
+words ``b = (m - 2) >> 2`` and ``b + 1`` (word ``w`` starts at sample
+``4 * w``). The loop moves ``P`` by 2 samples and less than 1/16 sample more,
+so the next symbol's ``b`` is ``b`` or ``b + 1``. Each channel therefore reads
+its words ahead of its symbols into a cache of four words
+(``TRK_CACHE_WORDS``), and every word of a burst is read once.
+
+From its second cycle of tracking the channel requests its words on ``trk_rd``
+in increasing order, starting with word ``b`` of the first symbol. A word is
+requested once it is in the history (``wr_idx[c] - 4 * w >= 4``) and lies
+less than 3 words (``TRK_AHEAD``) ahead of ``b`` of the channel's next
+symbol. A symbol starts once both of its words have been received, which
+implies ``wr_idx[c] - (m + 2) >= 1``. After the symbol's loop update
+``hold_idx[c]`` is ``m - 2`` of the next position, so every sample that the
+next symbol needs stays held. ``hold_valid[c]`` is high from ``armed[c]`` until
+the burst leaves the tracker.
 
 Rate and credit
 ~~~~~~~~~~~~~~~
 
 The tracker computes at most one interpolant a cycle over all channels, so at
-most one symbol starts every two cycles and ``trk_rd`` carries at most one
-request a cycle. A channel has at most one symbol in flight and its next
-symbol starts only after the previous one's loop update, at least 8 cycles
-after it. With the buffer's read latency of 3 cycles and no stall, the
-symbols of one channel start 12 cycles apart, against 16 cycles a symbol in
-real time at R = 4. Channels that can start are served in round-robin order.
+most one symbol starts every two cycles. ``trk_rd`` carries at most one
+request a cycle, and a channel that has caught up with its samples reads one
+word every two symbols. A channel has at most one symbol in flight and its
+next symbol starts only after the previous one's loop update, at least 8
+cycles after it. Because the words are already read, a channel whose samples
+are in the buffer starts a symbol every 8 cycles when nothing stalls it, twice
+the real-time rate of 16 cycles a symbol at R = 4. Channels that can start a
+symbol are served in round-robin order, and so are channels that can read.
 
 A symbol of channel ``c`` starts only in a cycle in which ``car_space[c]`` is
 high. It appears on ``trk_valid`` later, and the channel's next symbol starts
@@ -1329,8 +1341,9 @@ Stop
 ``stop[c]`` ends channel ``c``'s active burst. From the next cycle no symbol
 of the burst appears on ``trk_valid``, ``acq_req[c]`` and ``hold_valid[c]``
 are low and a later ``acq_done`` for the burst is ignored. A symbol in flight
-still makes its reads, and is dropped without a loop update. ``trk_rate[c]`` stays 0. A channel without
-an active burst ignores ``stop[c]``, and the pending slot is kept.
+is dropped without a loop update, and a read already requested is answered
+and dropped. ``trk_rate[c]`` stays 0. A channel without an active burst
+ignores ``stop[c]``, and the pending slot is kept.
 
 Carrier recovery
 ----------------

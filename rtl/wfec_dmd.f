@@ -18,6 +18,7 @@ rtl/wfec_dmd_acq_est.sv
 rtl/wfec_dmd_acq.sv
 rtl/wfec_dmd_trk_interp.sv
 rtl/wfec_dmd_trk_loop.sv
+rtl/wfec_dmd_trk_fetch.sv
 rtl/wfec_dmd_trk.sv
 rtl/wfec_dmd_car_sin.sv
 rtl/wfec_dmd_car_in.sv

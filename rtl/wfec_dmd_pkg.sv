@@ -301,8 +301,11 @@ package wfec_dmd_pkg;
   parameter int unsigned TRK_SHIFT_OFF = 34;
   parameter int unsigned LOOP_GAIN_KP_LSB = 0;
   parameter int unsigned LOOP_GAIN_KI_LSB = 8;
-  parameter int unsigned TRK_CTX_DEPTH = 4;
+  parameter int unsigned TRK_TAG_DEPTH = 4;
   parameter int unsigned TRK_LANE_W = $clog2(SBUF_GROUP);
+  parameter int unsigned TRK_WORD_W = SIDX_W - TRK_LANE_W;
+  parameter int unsigned TRK_AHEAD = 3;
+  parameter int unsigned TRK_CACHE_WORDS = 4;
 
   typedef logic signed [TRK_COEF_W-1:0] trk_coef_t;
 

@@ -37,11 +37,8 @@ module wfec_dmd_trk
     output logic     [CHANNELS-1:0][TRK_RATE_W-1:0] o_trk_rate
 );
 
-  localparam int unsigned CTX_W = $bits(trk_ctx_t);
-  localparam int unsigned CTX_CW = $clog2(TRK_CTX_DEPTH + 1);
   localparam int unsigned IGNORE_W = 2;
   localparam logic [IGNORE_W-1:0] IGNORE_CYCLES = 2'd3;
-  localparam int unsigned WORD_W = SIDX_W - TRK_LANE_W;
 
   typedef logic [SIDX_W-1:0] sidx_t;
   typedef logic [CHANNELS-1:0] ch_mask_t;
@@ -74,34 +71,23 @@ module wfec_dmd_trk
   logic [CHANNELS-1:0][PP_W-1:0] block_left_r, block_left_nxt;
   logic [CHANNELS-1:0][PL_W-1:0] pilot_left_r, pilot_left_nxt;
 
-  // issue
+  // word prefetch
   sidx_t [CHANNELS-1:0] base;
+  ch_mask_t tracking;
+  logic [CHANNELS-1:0][TRK_WORD_W-1:0] base_word;
+  ch_mask_t words_ready;
+  ch_mask_t fetch_idle;
+  dmd_sbuf_word_t word_a;
+  dmd_sbuf_word_t word_b;
+
+  // symbol start
   ch_mask_t eligible;
   logic pick_any;
   logic [CH_W-1:0] pick_ch;
   logic [CH_W-1:0] rr_r, rr_nxt;
-  logic a_hold_r, a_hold_nxt;
-  logic [CH_W-1:0] a_ch_r, a_ch_nxt;
-  logic [WORD_W-1:0] a_word_r, a_word_nxt;
-  trk_ctx_t a_ctx_r, a_ctx_nxt;
-  logic b_pend_r, b_pend_nxt;
-  logic [CH_W-1:0] b_ch_r, b_ch_nxt;
-  logic [WORD_W-1:0] b_word_r, b_word_nxt;
-  logic a_present;
-  logic [CH_W-1:0] a_ch;
-  logic [WORD_W-1:0] a_word;
-  trk_ctx_t a_ctx;
-  logic a_accept;
-
-  // responses
-  logic ctx_pop;
-  trk_ctx_t ctx_head;
-  logic ctx_empty;
-  logic ctx_full;
-  logic [CTX_CW-1:0] ctx_count;
-  logic half_r, half_nxt;
-  dmd_sbuf_word_t word_a_r, word_a_nxt;
-  logic pair_valid;
+  logic start;
+  logic start_r;
+  trk_ctx_t start_ctx;
 
   // datapath
   logic mid_valid;
@@ -138,7 +124,7 @@ module wfec_dmd_trk
       too_old[c] = distance(i_wr_idx[c], {pend_r[c].span_start[SIDX_W-1:TRK_LANE_W],
                                           TRK_LANE_W'(0)}) > $signed(SIDX_W'(TRK_REACH));
       take[c] = pend_valid_r[c] && i_arm[c] && (ignore_r[c] == '0) && (state_r[c] == TRK_IDLE)
-          && !busy_r[c] && !(a_hold_r && 32'(a_ch_r) == c) && !i_stop[c] && (age >= 0);
+          && !busy_r[c] && fetch_idle[c] && !i_stop[c] && (age >= 0);
       if (copy) pend_nxt[c] = i_burst;
       pend_valid_nxt[c] = i_arm[c] && (ignore_r[c] == '0) && !take[c] && (pend_valid_r[c] || copy);
       if (ignore_r[c] != '0) ignore_nxt[c] = ignore_r[c] - IGNORE_W'(1);
@@ -231,16 +217,42 @@ module wfec_dmd_trk
       endcase
       if (i_stop[c]) state_nxt[c] = TRK_IDLE;
       if (cur_valid && (32'(cur_ch) == c)) prev_nxt[c] = cur;
-      if (a_accept && (32'(a_ch) == c)) first_nxt[c] = 1'b0;
+      if (start && (32'(pick_ch) == c)) first_nxt[c] = 1'b0;
     end
   end
 
-  // issue, one symbol every two cycles at most
+  // words of the next symbol, read ahead
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
       base[c] = pos_r[c][TRK_POS_W-1-:SIDX_W];
-      eligible[c] = (state_r[c] == TRK_TRACK) && !busy_r[c] && i_car_space[c] && !i_stop[c]
-          && (distance(i_wr_idx[c], base[c]) >= $signed(SIDX_W'(TRK_WINDOW)));
+      base_word[c] = base[c][SIDX_W-1:TRK_LANE_W];
+      tracking[c] = state_r[c] == TRK_TRACK;
+    end
+  end
+
+  wfec_dmd_trk_fetch u_fetch (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_track      (tracking),
+      .i_stop       (i_stop),
+      .i_word       (base_word),
+      .i_wr_idx     (i_wr_idx),
+      .o_rd_valid   (o_trk_rd_valid),
+      .o_rd         (o_trk_rd),
+      .i_rd_ready   (i_trk_rd_ready),
+      .i_rdata_valid(i_trk_rdata_valid),
+      .i_rdata      (i_trk_rdata),
+      .o_ready      (words_ready),
+      .o_idle       (fetch_idle),
+      .i_sel_ch     (pick_ch),
+      .o_word_a     (word_a),
+      .o_word_b     (word_b)
+  );
+
+  // symbol start, one every two cycles at most
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      eligible[c] = tracking[c] && !busy_r[c] && i_car_space[c] && !i_stop[c] && words_ready[c];
     end
     pick_any = 1'b0;
     pick_ch  = '0;
@@ -252,87 +264,26 @@ module wfec_dmd_trk
         pick_ch  = c;
       end
     end
-  end
+    start = pick_any && !start_r;
 
-  always_comb begin
-    a_present = 1'b0;
-    a_ch = a_ch_r;
-    a_word = a_word_r;
-    a_ctx = a_ctx_r;
-    if (!b_pend_r) begin
-      if (a_hold_r) begin
-        a_present = 1'b1;
-      end else if (pick_any && !ctx_full) begin
-        a_present = 1'b1;
-        a_ch = pick_ch;
-        a_word = base[pick_ch][SIDX_W-1:TRK_LANE_W];
-        a_ctx.ch = pick_ch;
-        a_ctx.lane = base[pick_ch][TRK_LANE_W-1:0];
-        a_ctx.phase = pos_r[pick_ch][TRK_FRAC_W-1-:TRK_PHASE_W];
-        a_ctx.first = first_r[pick_ch];
-      end
-    end
-    a_accept = a_present && i_trk_rd_ready;
+    start_ctx.ch = pick_ch;
+    start_ctx.lane = base[pick_ch][TRK_LANE_W-1:0];
+    start_ctx.phase = pos_r[pick_ch][TRK_FRAC_W-1-:TRK_PHASE_W];
+    start_ctx.first = first_r[pick_ch];
 
-    o_trk_rd_valid = b_pend_r || a_present;
-    o_trk_rd.ch = b_pend_r ? b_ch_r : a_ch;
-    o_trk_rd.idx = {b_pend_r ? b_word_r : a_word, TRK_LANE_W'(0)};
-
-    a_hold_nxt = a_present && !i_trk_rd_ready;
-    a_ch_nxt = a_ch;
-    a_word_nxt = a_word;
-    a_ctx_nxt = a_ctx;
-    b_pend_nxt = b_pend_r ? !i_trk_rd_ready : a_accept;
-    b_ch_nxt = b_ch_r;
-    b_word_nxt = b_word_r;
-    rr_nxt = rr_r;
+    rr_nxt = start ? pick_ch + CH_W'(1) : rr_r;
     busy_nxt = busy_r;
-    if (a_accept) begin
-      b_ch_nxt = a_ch;
-      b_word_nxt = a_word + WORD_W'(1);
-      rr_nxt = a_ch + CH_W'(1);
-      busy_nxt[a_ch] = 1'b1;
-    end
+    if (start) busy_nxt[pick_ch] = 1'b1;
     if (upd_valid) busy_nxt[upd_ch] = 1'b0;
-  end
-
-  // context of each symbol, popped with its second word
-  wfec_fifo #(
-      .WIDTH(CTX_W),
-      .DEPTH(TRK_CTX_DEPTH)
-  ) u_ctx (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(1'b0),
-      .i_push (a_accept),
-      .i_wdata(a_ctx),
-      .i_pop  (ctx_pop),
-      .o_rdata(ctx_head),
-      .o_empty(ctx_empty),
-      .o_full (ctx_full),
-      .o_count(ctx_count)
-  );
-
-  // responses pair up in request order
-  always_comb begin
-    half_nxt   = half_r;
-    word_a_nxt = word_a_r;
-    pair_valid = 1'b0;
-    if (i_trk_rdata_valid) begin
-      half_nxt = !half_r;
-      if (!half_r) word_a_nxt = i_trk_rdata;
-      else pair_valid = 1'b1;
-    end
-    ctx_pop = pair_valid;
   end
 
   wfec_dmd_trk_interp u_interp (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_valid    (pair_valid),
-      .i_word_a   (word_a_r),
-      .i_word_b   (i_trk_rdata),
-      .i_ctx      (ctx_head),
+      .i_valid    (start),
+      .i_word_a   (word_a),
+      .i_word_b   (word_b),
+      .i_ctx      (start_ctx),
       .o_mid_valid(mid_valid),
       .o_mid_ch   (mid_ch),
       .o_mid_first(mid_first),
@@ -377,9 +328,7 @@ module wfec_dmd_trk
       first_r <= '0;
       trk_rate_r <= '0;
       rr_r <= '0;
-      a_hold_r <= 1'b0;
-      b_pend_r <= 1'b0;
-      half_r <= 1'b0;
+      start_r <= 1'b0;
       for (int c = 0; c < CHANNELS; c++) state_r[c] <= TRK_IDLE;
     end else begin
       pend_valid_r <= pend_valid_nxt;
@@ -390,9 +339,7 @@ module wfec_dmd_trk
       first_r <= first_nxt;
       trk_rate_r <= trk_rate_nxt;
       rr_r <= rr_nxt;
-      a_hold_r <= a_hold_nxt;
-      b_pend_r <= b_pend_nxt;
-      half_r <= half_nxt;
+      start_r <= start;
       state_r <= state_nxt;
     end
   end
@@ -410,12 +357,6 @@ module wfec_dmd_trk
     data_left_r <= data_left_nxt;
     block_left_r <= block_left_nxt;
     pilot_left_r <= pilot_left_nxt;
-    a_ch_r <= a_ch_nxt;
-    a_word_r <= a_word_nxt;
-    a_ctx_r <= a_ctx_nxt;
-    b_ch_r <= b_ch_nxt;
-    b_word_r <= b_word_nxt;
-    word_a_r <= word_a_nxt;
   end
 
   // outputs
@@ -447,8 +388,7 @@ module wfec_dmd_trk
     i_acq_result.esn0,
     i_acq_result.gain,
     i_acq_result.metric,
-    i_acq_result.thr_prod,
-    ctx_count
+    i_acq_result.thr_prod
   };
 
 `ifndef SYNTHESIS
@@ -457,11 +397,16 @@ module wfec_dmd_trk
       o_trk_rd_valid && !i_trk_rd_ready |=> o_trk_rd_valid && $stable(
       o_trk_rd
   ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_accept |=> !a_accept);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_valid |-> !ctx_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |=> !start);
+
+  // the next symbol's words are those of this one or one word later
+  logic [TRK_WORD_W-1:0] upd_step;
+  assign upd_step = upd_pos[TRK_POS_W-1-:TRK_WORD_W] - base_word[upd_ch];
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   upd_valid && tracking[upd_ch] |-> upd_step <= TRK_WORD_W'(1));
 
   // one symbol in flight per channel
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_accept |-> !busy_r[a_ch]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !busy_r[pick_ch]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_valid |-> busy_r[upd_ch]);
 
   // arming

@@ -115,6 +115,8 @@ module tb_wfec_dmd_trk;
   int errors = 0;
   int checked = 0;
   int rd_requests = 0;
+  logic [SIDX_W-1:0] next_read[CHANNELS];
+  bit reading[CHANNELS];
   int cycle = 0;
 
   task automatic fail(input string msg);
@@ -249,6 +251,21 @@ module tb_wfec_dmd_trk;
               trk_rd.idx + 3, hold_idx[c]
           ) < 0))
         fail($sformatf("ch %0d read outside its held samples", c));
+      // a burst reads its words once each, in order, from the word of its first symbol's m - 2
+      if (ctl[c] == CS_RUN && !(stop_cycle[c] >= 0 && cycle <= stop_cycle[c] + STOP_DRAIN)) begin
+        logic [SIDX_W-1:0] want;
+        int b;
+        b = ch_bursts[c][current[c]];
+        want = next_read[c];
+        if (!reading[c]) begin
+          want = bursts[b].start - SIDX_W'(TRK_LEAD) - SIDX_W'(bursts[b].frac[5]);
+          want[1:0] = 2'b00;
+        end
+        if (trk_rd.idx != want)
+          fail($sformatf("ch %0d read of word %h, want %h", c, trk_rd.idx, want));
+        next_read[c] = trk_rd.idx + SIDX_W'(SBUF_GROUP);
+        reading[c]   = 1'b1;
+      end
       r.due  = cycle + RD_LATENCY;
       r.word = read_word(c, trk_rd.idx);
       responses.push_back(r);
@@ -416,6 +433,7 @@ module tb_wfec_dmd_trk;
                 finish_burst(c, 0);
               end else begin
                 ctl[c] = CS_RUN;
+                reading[c] = 1'b0;
                 last_hold[c] = hold_idx[c];
                 if (!hold_valid[c] || hold_idx[c] != bursts[b].span_start)
                   fail($sformatf("ch %0d hold at arming", c));
@@ -533,7 +551,6 @@ module tb_wfec_dmd_trk;
         worst = 1 << 30;
         for (int c = 0; c < CHANNELS; c++) if (min_gap[c] < worst) worst = min_gap[c];
         if (bursts_done != bursts.size()) fail("timeout");
-        if (rd_requests < 2 * checked) fail("fewer reads than two per symbol");
         $display("dmd_trk: %0d bursts, %0d symbols checked, %0d reads, %0d cycles", bursts_done,
                  checked, rd_requests, cycle);
         $display("dmd_trk: closest symbols of one channel %0d cycles apart", worst);
