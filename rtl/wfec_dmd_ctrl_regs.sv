@@ -465,7 +465,7 @@ module wfec_dmd_ctrl_regs
   assign o_ch_nco = ch_nco_r;
   assign o_threshold = threshold_r;
   assign o_loop_gain = loop_gain_r;
-  assign o_irq = irq_r;
+  assign o_irq = irq_r && i_rst_n;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) o_inject_arm[g] = g != 0 && inject_r == 4'(g);

@@ -134,7 +134,7 @@ module wfec_dmd_dma_rd
   assign o_arlock = 1'b0;
   assign o_arcache = CACHE_MOD;
   assign o_arprot = PROT_NS;
-  assign o_arvalid = ar_valid_r;
+  assign o_arvalid = ar_valid_r && i_rst_n;
   assign o_rready = ready_r && i_rst_n;
   assign o_idle = !ar_valid_r && out_r == '0 && empty && count == '0;
 

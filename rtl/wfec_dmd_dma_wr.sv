@@ -227,7 +227,7 @@ module wfec_dmd_dma_wr
 
   // write data; a bad beat and every later beat of its request carry no strobes
   assign beat_bad = !w_head.report && i_beat.err;
-  assign o_wvalid = !w_empty && (w_head.report || i_beat_valid);
+  assign o_wvalid = !w_empty && (w_head.report || i_beat_valid) && i_rst_n;
   assign o_wlast = wbeat_r == w_head.beats - BEATS_W'(1);
   assign o_wdata = w_head.report ? rpt_data_r[RPT_BEAT_W'(wbeat_r)] : i_beat.data;
   assign w_fire = o_wvalid && i_wready;
@@ -345,7 +345,7 @@ module wfec_dmd_dma_wr
   assign o_awlock = 1'b0;
   assign o_awcache = CACHE_MOD;
   assign o_awprot = PROT_NS;
-  assign o_awvalid = aw_valid_r;
+  assign o_awvalid = aw_valid_r && i_rst_n;
   assign o_bready = ready_r && i_rst_n;
   assign o_idle = !cur_valid_r && !aw_valid_r && out_r == '0 && w_empty;
 
