@@ -954,7 +954,11 @@ Metric, power and detection
    power(k)  = sum over m = 0 .. L - 1 of  p(s0 + k + 2m)        (30 bits)
    thr(k)    = min((THRESHOLD * power(k)) >> 12, 2^32 - 1)       (32 bits)
 
-Candidate ``k`` of the window is detected when ``metric(k) >= thr(k)``.
+Candidate ``k`` of the window is detected when ``metric(k) >= thr(k)`` and
+``thr(k) > 0``, so a candidate with too little power for a nonzero threshold
+product is never detected. A silent window (every sample with
+``yi**2 + yq**2 < 256``) has no UW, and no burst is detected while
+``THRESHOLD`` is 0.
 ``THRESHOLD`` is bits [15:0] of the threshold register (``i_threshold``),
 an unsigned number with 8 fraction bits that stands for ``32 * rho``. Bits
 [31:16] of the register are not used. Here

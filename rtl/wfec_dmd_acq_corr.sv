@@ -370,7 +370,8 @@ module wfec_dmd_acq_corr
   metric_t prev_metric_r;
 
   assign inner = c_k_r != '0 && c_k_r != last_k;
-  assign detected = inner && c_metric_r >= c_thr_r;
+  // a candidate whose threshold is zero has no signal power and is never detected
+  assign detected = inner && c_thr_r != '0 && c_metric_r >= c_thr_r;
   assign better = detected && (!found_r || c_metric_r > best_metric_r);
   assign top_better = inner && (!top_valid_r || c_metric_r > top_metric_r);
 
