@@ -27,10 +27,11 @@ module wfec_dmd_trk_fetch
 
   localparam int unsigned SLOT_W = $clog2(TRK_CACHE_WORDS);
   localparam int unsigned COUNT_W = $clog2(TRK_TAG_DEPTH + 1);
+  localparam int unsigned LEAD_W = SLOT_W + 1;
 
   typedef logic [TRK_WORD_W-1:0] word_t;
   typedef logic [CHANNELS-1:0] ch_mask_t;
-  typedef logic signed [TRK_WORD_W-1:0] lead_t;
+  typedef logic [LEAD_W-1:0] lead_t;
 
   localparam lead_t AHEAD_LEAD = lead_t'(TRK_AHEAD);
   localparam lead_t PAIR_LEAD = lead_t'(2);
@@ -73,8 +74,10 @@ module wfec_dmd_trk_fetch
     for (int c = 0; c < CHANNELS; c++) begin
       logic signed [SIDX_W-1:0] written;
       written = i_wr_idx[c] - {ask_r[c], TRK_LANE_W'(0)};
-      ask_lead[c] = ask_r[c] - i_word[c];
-      got_lead[c] = got_r[c] - i_word[c];
+      // Both leads stay within 0 to TRK_AHEAD (asserted below), so the low bits of the word
+      // numbers give them exactly and keep the start decision short.
+      ask_lead[c] = LEAD_W'(ask_r[c]) - LEAD_W'(i_word[c]);
+      got_lead[c] = LEAD_W'(got_r[c]) - LEAD_W'(i_word[c]);
       want[c] = run[c] && !i_stop[c] && (ask_lead[c] < AHEAD_LEAD) &&
           (written >= $signed(SIDX_W'(SBUF_GROUP)));
     end
@@ -189,9 +192,12 @@ module wfec_dmd_trk_fetch
 
   // the cache never holds a word that is still needed in the slot of a new one
   for (genvar c = 0; c < CHANNELS; c++) begin : g_check
+    word_t ask_ahead;
+    word_t got_ahead;
+    assign ask_ahead = ask_r[c] - i_word[c];
+    assign got_ahead = got_r[c] - i_word[c];
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     run[c] |-> ask_lead[c] <= AHEAD_LEAD && got_lead[c] >= 0);
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) run[c] |-> got_lead[c] <= ask_lead[c]);
+                     run[c] |-> ask_ahead <= word_t'(TRK_AHEAD) && got_ahead <= ask_ahead);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      i_rdata_valid && resp_ch == CH_W'(c) |-> out_r[c] != '0);
   end
