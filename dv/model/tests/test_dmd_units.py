@@ -203,9 +203,9 @@ def test_service_order_and_reads():
     assert acq.earliest({0: 500, 3: 400, 5: 400}) == 3
     assert acq.earliest({2: 0xFFFF_FFF0, 1: 0x10}) == 2
     assert acq.earliest({4: 7}) == 4
-    assert trk.symbol_reads(10) == [8, 12]
-    assert trk.symbol_reads(13) == [8, 12]
-    assert trk.symbol_reads(1) == [0xFFFF_FFFC, 0]
+    assert trk.burst_reads([10, 12, 14]) == [8, 12, 16]
+    assert trk.burst_reads([13]) == [8, 12]
+    assert trk.burst_reads([1, 3]) == [0xFFFF_FFFC, 0, 4]
     assert trk.hold_after(5 << 24) == 3
 
 
@@ -218,3 +218,16 @@ def test_track_burst_from_result():
     wrapped = trk.track_burst(yi, yq, result._replace(frac=59), 0x1007, 64, 100, 4, 64)
     assert np.array_equal(direct.i, wrapped.i) and direct.rate == wrapped.rate
     assert np.array_equal(direct.q, trk.track_burst(yi, yq, result, 0x1007, 64, 100, 4, 64).q)
+
+
+def test_no_detection_without_a_threshold_product():
+    bits = np.zeros((64, 2), dtype=np.int64)
+    silent = np.zeros(400, dtype=np.int64)
+    result = acq.acquire(silent, silent, 100, 8, bits, 0x0800)
+    assert (result.found, result.metric, result.thr_prod) == (0, 0, 0)
+
+    # a clean UW with THRESHOLD 0
+    ur = np.ones(400, dtype=np.int64) * 4000
+    result = acq.acquire(ur, ur, 100, 8, bits, 0)
+    assert result.found == 0 and result.metric > 0 and result.thr_prod == 0
+    assert acq.acquire(ur, ur, 100, 8, bits, 0x0800).found == 1

@@ -117,7 +117,7 @@ def acquire(yi, yq, nominal, w, uw_bits, threshold, err=None):
 
     # window candidates only
     window = np.arange(1, 4 * w + 2)
-    detected = window[metric[window] >= thr[window]]
+    detected = window[(metric[window] >= thr[window]) & (thr[window] > 0)]
     if len(detected) == 0:
         best = window[np.argmax(metric[window])]
         return AcqResult(err=error, metric=int(metric[best]),

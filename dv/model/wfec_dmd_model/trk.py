@@ -99,10 +99,15 @@ def hold_after(position):
     return ((position >> FRAC_W) - 2) & 0xFFFF_FFFF
 
 
-def symbol_reads(m):
-    """Word requests (first sample indices) of the symbol whose on-time sample is m."""
-    first = (m - 2) & ~3 & 0xFFFF_FFFF
-    return [first, (first + 4) & 0xFFFF_FFFF]
+def burst_reads(positions):
+    """Word requests (first sample indices) of a burst whose on-time samples are positions.
+
+    The channel reads every word from the one that holds m - 2 of the first symbol to the
+    one that holds m + 2 of the last, once each and in increasing order.
+    """
+    first = (int(positions[0]) - 2) >> 2
+    last = ((int(positions[-1]) - 2) >> 2) + 1
+    return [(4 * w) & 0xFFFF_FFFF for w in range(first, last + 1)]
 
 
 def track_burst(xi, xq, result, loop_gain, uw_length, ndata, pl, pp, err=None):
