@@ -15,21 +15,25 @@ for _entry in sys.path:
     if os.path.isdir(_folder) and _folder not in list(wfec_dmd_model.__path__):
         wfec_dmd_model.__path__.append(_folder)
 
-from wfec_dmd_model import acq, car, channel, demap, descriptor, float_rx, frontend  # noqa: E402
+from wfec_dmd_model import block, car, channel, demap, descriptor, float_rx, frontend  # noqa: E402
 from wfec_dmd_model import mfilter, regs, report, trk  # noqa: E402
 
 MASK32 = 0xFFFF_FFFF
 FILL = 0xA5
 GUARD = 16
-GAP = 32
+GAP = 64
 LONG_GAP = 4000
+
+# commands of an event start this many lines before the end of its gap
+GAP_LEAD = 24
 SETTLE = 64
 
 # report status
 OK, BUS, PARITY, ILLEGAL, WATCHDOG, ABORT, NO_UW, LATE, OVERRUN = range(9)
 
 # statuses of bursts that became running, which keep ring order on their channel
-RAN = {'ok', 'llr_bus', 'llr_parity', 'watchdog', 'abort_running', 'no_uw', 'overrun'}
+RAN = {'ok', 'llr_bus', 'llr_parity', 'acq_parity', 'watchdog', 'abort_running', 'no_uw',
+       'overrun'}
 
 # a burst that never ran reports before an older running burst of its channel when the
 # older one still needs this many input samples after the younger one ends
@@ -255,11 +259,15 @@ def _symbol_injection(case, b, positions, layout):
 
         # the tracker has caught up in the long gap, so the next symbol is the first one
         # whose samples are not yet written
-        first = next(k for k, m in enumerate(positions) if m + 3 > written)
+        first = next((k for k, m in enumerate(positions) if m + 3 > written), None)
+        if first is None:
+            raise ValueError(f'burst {b["name"]} has every symbol before the injection')
         kinds = trk.symbol_kinds(layout.uw_length, layout.ndata, layout.pl, layout.pp)
         data_index = np.cumsum(kinds == 1) - 1
         if event['group'] == 3:
             later = [k for k in range(first, len(kinds)) if kinds[k] == 1]
+            if not later:
+                raise ValueError(f'burst {b["name"]} has no data symbol after the injection')
             return 'symbol', int(data_index[later[0]])
         released = _released_data(layout, kinds, first)
         return 'word', released // 4
@@ -285,6 +293,14 @@ def _released_data(layout, kinds, produced):
         if kind == 1 and (state == 0 or state <= ready):
             released += 1
     return released
+
+
+def regs_uw_words(case):
+    """The 16 UW words as the script writes them, unwritten slots zero."""
+    words = [0] * 16
+    for slot in case.uw_slots:
+        words[4 * slot:4 * slot + 4] = regs.uw_words(case.uw_table[slot])
+    return words
 
 
 def _descriptor_words(case, b):
@@ -384,31 +400,26 @@ def _predict(case, b):
                       report=zero._replace(status=ABORT, detail=detail)._asdict())
         return expect
 
-    # acquisition
+    # acquisition, tracking and carrier
     buffer = case.buffer[(b['ch'], b['interval'])]
-    bits = case.uw_table[d.uw_index, :uw_len]
-    result = acq.acquire(buffer['i'], buffer['q'], converted.nominal, d.w, bits,
-                         case.threshold, buffer['err'])
-    gain = d.gain if d.gain_fixed else result.gain
-    filled = zero._replace(metric=result.metric, threshold=result.thr_prod,
-                           offset=result.offset, frequency=acq.wrap(result.freq, 16),
-                           phase_est=acq.wrap(result.phase, 16), amplitude=result.amp,
-                           esn0=result.esn0, gain=gain)
+    settings = block.Settings(uw_words=regs_uw_words(case), threshold=case.threshold,
+                              loop_gain=regs.loop_gain_value(case.kp, case.ki))
+    result, track, carrier = block.run_burst(settings, (buffer['i'], buffer['q']), d,
+                                             converted, buffer['err'])
+    fields = block.acq_fields(result, d)
+    gain = fields['gain']
+    filled = zero._replace(**fields)
     expect['acq'] = result._asdict()
     if b.get('expect_found', True) != bool(result.found):
         raise ValueError(f'burst {b["name"]}: the model gives found={result.found}')
-    if not result.found:
-        expect.update(kind='no_uw', report=filled._replace(status=NO_UW)._asdict())
-        return expect
     if result.err:
         expect.update(kind='acq_parity', report=filled._replace(status=PARITY, detail=1)._asdict())
         return expect
+    if not result.found:
+        expect.update(kind='no_uw', report=filled._replace(status=NO_UW)._asdict())
+        return expect
 
-    # tracking, carrier and LLRs
-    count = trk.symbol_count(uw_len, n, pl, pp)
-    track = trk.track(buffer['i'], buffer['q'], result.start, result.frac, case.kp, case.ki,
-                      count, buffer['err'])
-    carrier = car.carrier(track.i, track.q, bits, n, pl, pp, track.err)
+    # LLRs
     layout = car.layout(uw_len, n, pl, pp)
     symbol_err = carrier.err.copy()
     marked = _symbol_injection(case, b, track.positions, layout)
@@ -444,10 +455,11 @@ def _predict(case, b):
              and buffer['start'] <= number(e['at']) <= buffer['end']
              and number(e['at']) > ring_time]
     if stops:
-        highest = _requests_needing(case, b, track.positions, layout, number(stops[0]['at']))
+        stop = min(number(e['at']) for e in stops)
+        highest = _requests_needing(case, b, track.positions, layout, stop)
         if highest >= len(requests) - 1:
             raise ValueError(f'burst {b["name"]} has all its data before its stop')
-        expect.update(kind='abort_running',
+        expect.update(kind='abort_running', may_end=stop,
                       report=filled._replace(status=ABORT, detail=2)._asdict(),
                       llr=_llr_plan(case, b, data, requests, highest=highest))
         return expect
@@ -460,7 +472,8 @@ def _predict(case, b):
                       llr=_llr_plan(case, b, data, requests, highest=len(requests) - 2))
         return expect
 
-    expect.update(kind='ok', report=filled._replace(status=OK, rate=track.rate,
+    expect.update(kind='ok', may_end=b['data_end'],
+                  report=filled._replace(status=OK, rate=track.rate,
                                                     llr_bytes=2 * n)._asdict(),
                   llr=_llr_plan(case, b, data, requests, lowest=len(requests) - 1))
     return expect
@@ -469,15 +482,19 @@ def _predict(case, b):
 def _end_times(case, expected_bursts):
     """Input sample time at which each burst that never ran ends, by a walk of dispatch.
 
-    Only the oldest undispatched descriptor is checked, and it waits while its channel has
-    a pending burst, so a burst that never ran can end long after its doorbell.
+    A descriptor that fails its read or its checks ends when its read arrives. The others
+    are converted in ring order and wait while their channel has a pending burst, so a
+    late one can end long after its doorbell.
     """
     cursor = 0
     armed = {}
     finished = {}
     for b, e in sorted(zip(case.bursts, expected_bursts), key=lambda pair: pair[0]['pointer']):
         cursor = max(cursor, e['ring_at'])
-        if e['kind'] in ('illegal', 'desc_bus', 'desc_parity') or 'interval' not in b:
+        if e['kind'] in ('illegal', 'desc_bus', 'desc_parity'):
+            e['ends_at'] = e['ring_at']
+            continue
+        if 'interval' not in b:
             e['ends_at'] = cursor
             continue
         ch = b['ch']
@@ -611,6 +628,9 @@ def _build_phase(spec, out_dir, prefix, first, last):
         script.write(regs.DESC_TAIL, tail % (2 * case.ring_size))
 
     enable = sum(1 << ch for ch in case.channels if case.interval_of(ch, 0) is not None)
+    rates = [case.channels[ch]['r'] if ch in case.channels else 4 for ch in range(8)]
+    if regs.enable_refused(enable, rates):
+        raise ValueError(f'the load rule refuses CH_ENABLE {enable:02x}')
     script.write(regs.CH_ENABLE, enable)
     script.write(regs.CTRL, 1)
     first = [b for kind, b in timed.get(0, []) if kind == 'ring']
@@ -625,7 +645,10 @@ def _build_phase(spec, out_dir, prefix, first, last):
     snapshots = []
     reported = 0
     for time in sorted(t for t in timed if t):
-        script.add('at_line', starts[time] + 1)
+        # Samples still in the lanes, filters and tracker when the gap starts would meet a
+        # disable or injection at an unknown point, so the commands wait until the gap has
+        # drained the pipeline.
+        script.add('at_line', starts[time] + gaps[time] - GAP_LEAD)
         for kind, item in timed[time]:
             if kind == 'event':
                 _event_commands(case, script, item, enable)
@@ -869,15 +892,16 @@ def compare(expected, out_dir):
         if order != sorted(order):
             problems.append(f'channel {ch}: running bursts reported out of ring order')
 
-    # a burst that never ran reports ahead of an older running burst that is still far from
-    # its end, because it is reported as soon as it ends
+    # A burst that never ran reports ahead of an older running burst that is still far from
+    # its end, because it is reported as soon as it ends. A burst ended by an error or a
+    # timing-dependent stop may end as soon as it is armed.
     for young in expected['bursts']:
         if young['kind'] in RAN or young['name'] not in matched:
             continue
         for old in expected['bursts']:
             if (old['channel'] == young['channel'] and old['pointer'] < young['pointer']
                     and old['kind'] in RAN and old['name'] in matched
-                    and old.get('data_end', 0) - young['ends_at'] > ORDER_MARGIN
+                    and _may_end(old) - young['ends_at'] > ORDER_MARGIN
                     and matched[old['name']][0] < matched[young['name']][0]):
                 problems.append(f'burst {young["name"]} reported after the older running '
                                 f'burst {old["name"]}')
@@ -899,6 +923,11 @@ def compare(expected, out_dir):
     return problems
 
 
+def _may_end(e):
+    end = e.get('may_end')
+    return e.get('ends_at', 0) if end is None else end
+
+
 def random_spec(options):
     """A case drawn from a seed: channels within the load rule and back-to-back bursts."""
     rng = np.random.default_rng(options['seed'])
@@ -906,8 +935,11 @@ def random_spec(options):
     channels = []
     load = 0.0
     frequencies = np.linspace(-0.4, 0.4, 8)
-    for ch in rng.permutation(8)[:options.get('channels', 4)]:
-        r = int(rng.choice([x for x in rates if load + 1 / x <= 1] or [256]))
+    count = options.get('channels', 4)
+    for left, ch in zip(range(count, 0, -1), rng.permutation(8)[:count]):
+        # every later channel keeps room for R = 256, so the load rule never refuses the set
+        room = 1 - (left - 1) / 256
+        r = int(rng.choice([x for x in rates if load + 1 / x <= room] or [256]))
         load += 1 / r
         channels.append({'ch': int(ch), 'r': r, 'freq': float(frequencies[ch]),
                          'cset': int(rng.integers(0, 2))})
