@@ -117,7 +117,8 @@ def acquire(y, nominal, uw, window, threshold):
     index = cand[:, :, None] + 2 * np.arange(length)[None, None, :]
     rows = np.arange(y.shape[0])[:, None, None]
     s = y[rows, index]
-    seg = (s * np.conj(uw)[None, None, :]).reshape(s.shape[0], len(offsets), groups, SEGMENT).sum(-1)
+    seg = (s * np.conj(uw)[None, None, :]).reshape(
+        s.shape[0], len(offsets), groups, SEGMENT).sum(-1)
     metric = np.sum(np.abs(seg) ** 2, axis=-1)
     power = np.sum(np.abs(s) ** 2, axis=-1)
     inner = metric[:, 1:-1]
@@ -165,8 +166,8 @@ def farrow(y, pos):
 
 
 # loop gains for the Gardner error normalized by the UW power per symbol
-TRACK_KP = 4e-3
-TRACK_KI = 1e-5
+TRACK_KP = 2.0 ** -7
+TRACK_KI = 2.0 ** -16
 
 
 @dataclass
@@ -224,7 +225,7 @@ class CarrierFit:
     joint: bool = True
 
 
-def _wrap(a):
+def wrap_phase(a):
     return (a + np.pi) % (2 * np.pi) - np.pi
 
 
@@ -288,15 +289,18 @@ def carrier_phase(z, kinds, known, uw, freq, fit=CarrierFit()):
     n_blk = int(block.max())
     for i in range(1, n_uw):
         pred = phi[:, i - 1] + freq * (t[i] - t[i - 1])
-        phi[:, i] = pred + _wrap(raw[:, i] - pred)
+        phi[:, i] = pred + wrap_phase(raw[:, i] - pred)
 
     def unwrap_from(phi, first):
         for i in range(first, len(t)):
             sel = _window(block, block[i] - 1, fit.past)
             sel &= np.arange(len(t)) < i
-            coef, tref = _fit(phi, t, w, sel, 1)
-            pred = _eval(coef, tref, t[i])[:, 0]
-            phi[:, i] = pred + _wrap(raw[:, i] - pred)
+            if np.sum(sel) == 1:
+                pred = phi[:, sel][:, 0] + freq * (t[i] - t[sel][0])
+            else:
+                coef, tref = _fit(phi, t, w, sel, 1)
+                pred = _eval(coef, tref, t[i])[:, 0]
+            phi[:, i] = pred + wrap_phase(raw[:, i] - pred)
         return phi
 
     if n_blk and fit.joint:
