@@ -22,19 +22,41 @@ module wfec_llr_buf
   llr_rsp_t ram_rsp[HALVES][LLR_RAMS];
   logic [LLR_RAMS-1:0] inject_ram;
   logic [LLR_RAMS-1:0] ram_written;
+  llr_port_req_t port_req_r;
+  logic [LLR_RAMS-1:0] port_en_r;
+  logic port_req_half_r;
   logic [RAM_RD_LAT-1:0] port_half_r;
   logic [RAM_RD_LAT-1:0] exec_half_r;
   logic port_active;
   logic exec_active;
   logic exec_read;
 
+  // The load port's request and half are registered ahead of the half multiplexers, so that no
+  // logic of its users (the read-modify-write of the rate de-matcher) reaches a macro input in
+  // the cycle of a response. The port keeps the order of its requests, so a read sees every
+  // write issued before it. Only the enables are reset; the rest is qualified by them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_en_r       <= '0;
+      port_req_half_r <= 1'b0;
+    end else begin
+      for (int r = 0; r < LLR_RAMS; r++) port_en_r[r] <= i_port_req[r].en;
+      port_req_half_r <= i_port_half;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    port_req_r <= i_port_req;
+  end
+
   // port multiplexers
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
       for (int r = 0; r < LLR_RAMS; r++) begin
         // both ports may name one half while one of them is idle
-        if (i_port_half == 1'(h) && i_port_req[r].en) begin
-          ram_req[h][r] = i_port_req[r];
+        if (port_req_half_r == 1'(h) && port_en_r[r]) begin
+          ram_req[h][r]    = port_req_r[r];
+          ram_req[h][r].en = 1'b1;
         end else if (i_exec_half == 1'(h)) begin
           ram_req[h][r] = i_exec_req[r];
         end else begin
@@ -77,13 +99,13 @@ module wfec_llr_buf
     end
   end
 
-  // response select follows the half of the request
+  // response select follows the half of the request, LLR_PORT_RD_LAT cycles for the load port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       port_half_r <= '0;
       exec_half_r <= '0;
     end else begin
-      port_half_r <= {port_half_r[RAM_RD_LAT-2:0], i_port_half};
+      port_half_r <= {port_half_r[RAM_RD_LAT-2:0], port_req_half_r};
       exec_half_r <= {exec_half_r[RAM_RD_LAT-2:0], i_exec_half};
     end
   end
@@ -100,16 +122,17 @@ module wfec_llr_buf
     exec_active = 1'b0;
     exec_read   = 1'b0;
     for (int r = 0; r < LLR_RAMS; r++) begin
-      port_active |= i_port_req[r].en;
+      port_active |= port_en_r[r];
       exec_active |= i_exec_req[r].en;
       exec_read |= i_exec_req[r].en && !i_exec_req[r].we;
     end
   end
 
 `ifndef SYNTHESIS
+  // the registered load request and the execute request never meet in one half
   wfec_llr_buf_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (port_active && exec_active) |-> (i_port_half != i_exec_half));
+      (port_active && exec_active) |-> (port_req_half_r != i_exec_half));
 
   // formal/llr_buf assumes this rule for the users of the buffer
   wfec_llr_buf_exec_half_held :

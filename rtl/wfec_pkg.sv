@@ -296,6 +296,9 @@ package wfec_pkg;
   parameter int unsigned LLR_ENTRIES = LANES * WORD_ENTRIES;
   parameter int unsigned LLR_RAMS = 3;
   parameter int unsigned RAM_SYS = 0;
+  // the load port of the LLR buffer registers its request ahead of the RAMs, so its read data
+  // appears one cycle later than that of the execute port
+  parameter int unsigned LLR_PORT_RD_LAT = RAM_RD_LAT + 1;
   parameter int unsigned RAM_P1 = 1;
   parameter int unsigned RAM_P2 = 2;
 

@@ -31,7 +31,8 @@ module wfec_ratedm_read
   localparam int unsigned VALUES = 3 * WORD_ENTRIES;
   localparam int unsigned VAL_W = $clog2(VALUES);
   localparam int unsigned LEFT_W = E_W + 1;
-  localparam int unsigned QDEPTH = 4;
+  // the queue covers the reads in flight and two chunks
+  localparam int unsigned QDEPTH = LLR_PORT_RD_LAT + 2;
   localparam int unsigned QCNT_W = $clog2(QDEPTH + 1);
   localparam logic [10:0] THIRD_SCALE = 11'd683;
 
@@ -88,7 +89,7 @@ module wfec_ratedm_read
 
   // read pipeline and chunk queue
   flight_t issue_info;
-  flight_t [RAM_RD_LAT-1:0] flight_r;
+  flight_t [LLR_PORT_RD_LAT-1:0] flight_r;
   logic [VALUES-1:0][LLR_W-1:0] word_value;
   logic [VALUES-1:0] word_err;
   logic [VALUES-1:0][1:0] word_ram;
@@ -188,7 +189,10 @@ module wfec_ratedm_read
     addr_after = K_W'(walk_addr_r) + K_W'(advance_bits);
   end
 
-  assign in_flight = QCNT_W'(flight_r[0].valid) + QCNT_W'(flight_r[1].valid);
+  always_comb begin
+    in_flight = '0;
+    for (int i = 0; i < LLR_PORT_RD_LAT; i++) in_flight += QCNT_W'(flight_r[i].valid);
+  end
   assign issue = i_run && walk_active_r && !i_stop && (32'(q_count) + 32'(in_flight) < QDEPTH);
 
   always_comb begin
@@ -282,7 +286,7 @@ module wfec_ratedm_read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) flight_r <= '0;
     else if (i_stop) flight_r <= '0;
-    else flight_r <= {flight_r[RAM_RD_LAT-2:0], issue_info};
+    else flight_r <= {flight_r[LLR_PORT_RD_LAT-2:0], issue_info};
   end
 
   // value v of the word is output v mod rate of entry v div rate
@@ -290,7 +294,7 @@ module wfec_ratedm_read
     flight_t f;
     int unsigned ram;
     int unsigned entry;
-    f = flight_r[RAM_RD_LAT-1];
+    f = flight_r[LLR_PORT_RD_LAT-1];
     for (int v = 0; v < VALUES; v++) begin
       unique case (f.rate)
         2'd1: begin
@@ -326,9 +330,9 @@ module wfec_ratedm_read
     end
   end
 
-  assign o_parity_hit = flight_r[RAM_RD_LAT-1].valid && chunk_err;
+  assign o_parity_hit = flight_r[LLR_PORT_RD_LAT-1].valid && chunk_err;
   assign o_parity_ram = chunk_ram;
-  assign q_push = flight_r[RAM_RD_LAT-1].valid && !i_stop;
+  assign q_push = flight_r[LLR_PORT_RD_LAT-1].valid && !i_stop;
 
   wfec_fifo #(
       .WIDTH($bits(chunk_t)),

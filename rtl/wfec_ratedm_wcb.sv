@@ -56,13 +56,15 @@ module wfec_ratedm_wcb
   slice_t q_head;
   logic [$clog2(QDEPTH+1)-1:0] q_count;
 
-  logic rd1_valid_r;
-  logic rd2_valid_r;
-  slice_t rd1_r;
-  slice_t rd2_r;
+  // reads of a read-modify-write in flight, the response comes with the last stage
+  localparam int unsigned RD_LAST = LLR_PORT_RD_LAT - 1;
+  logic [LLR_PORT_RD_LAT-1:0] rd_valid_r;
+  slice_t [LLR_PORT_RD_LAT-1:0] rd_r;
+  slice_t rd_last;
+  logic rd_last_valid;
   logic head_rmw;
-  logic [1:0] rd2_lane;
-  logic [WORD_ENTRIES-1:0] rd2_err;
+  logic [1:0] rd_lane;
+  logic [WORD_ENTRIES-1:0] rd_err;
 
   // merge slots that continue the open slice
   always_comb begin
@@ -152,27 +154,29 @@ module wfec_ratedm_wcb
 
   // ram port, the write-back of a read-modify-write goes first
   assign head_rmw = q_head.key[KEY_W-1];
-  assign rd2_lane = rd2_r.key[KEY_W-2-:2];
-  assign q_pop    = !i_stop && !rd2_valid_r && !q_empty;
+  assign rd_last = rd_r[RD_LAST];
+  assign rd_last_valid = rd_valid_r[RD_LAST];
+  assign rd_lane = rd_last.key[KEY_W-2-:2];
+  assign q_pop = !i_stop && !rd_last_valid && !q_empty;
 
   always_comb begin
     for (int x = 0; x < WORD_ENTRIES; x++) begin
-      rd2_err[x] = rd2_valid_r && rd2_r.mask[x] && i_rsp.rerr[32'(rd2_lane)*WORD_ENTRIES+x];
+      rd_err[x] = rd_last_valid && rd_last.mask[x] && i_rsp.rerr[32'(rd_lane)*WORD_ENTRIES+x];
     end
   end
 
-  assign o_parity_err = |rd2_err;
+  assign o_parity_err = |rd_err;
 
   always_comb begin
     o_req = '0;
-    if (rd2_valid_r) begin
+    if (rd_last_valid) begin
       o_req.en   = !i_stop && !o_parity_err;
       o_req.we   = 1'b1;
-      o_req.addr = rd2_r.key[WADDR_W-1:0];
+      o_req.addr = rd_last.key[WADDR_W-1:0];
       for (int x = 0; x < WORD_ENTRIES; x++) begin
-        o_req.wmask[32'(rd2_lane)*WORD_ENTRIES+x] = rd2_r.mask[x];
-        o_req.wdata[32'(rd2_lane)*WORD_ENTRIES+x] =
-            sat_add_llr(i_rsp.rdata[32'(rd2_lane)*WORD_ENTRIES+x], rd2_r.data[x]);
+        o_req.wmask[32'(rd_lane)*WORD_ENTRIES+x] = rd_last.mask[x];
+        o_req.wdata[32'(rd_lane)*WORD_ENTRIES+x] =
+            sat_add_llr(i_rsp.rdata[32'(rd_lane)*WORD_ENTRIES+x], rd_last.data[x]);
       end
     end else if (q_pop) begin
       o_req.en   = 1'b1;
@@ -191,20 +195,16 @@ module wfec_ratedm_wcb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      rd1_valid_r <= 1'b0;
-      rd2_valid_r <= 1'b0;
-      rd1_r       <= '0;
-      rd2_r       <= '0;
+      rd_valid_r <= '0;
+      rd_r       <= '0;
     end else begin
-      rd1_valid_r <= q_pop && head_rmw;
-      rd2_valid_r <= rd1_valid_r && !i_stop;
-      rd1_r       <= q_head;
-      rd2_r       <= rd1_r;
+      rd_valid_r <= {rd_valid_r[RD_LAST-1:0] & {RD_LAST{!i_stop}}, q_pop && head_rmw};
+      rd_r       <= {rd_r[RD_LAST-1:0], q_head};
     end
   end
 
   assign o_buf_valid = buf_valid_r;
-  assign o_idle = !buf_valid_r && q_empty && !rd1_valid_r && !rd2_valid_r;
+  assign o_idle = !buf_valid_r && q_empty && rd_valid_r == '0;
 
 `ifndef SYNTHESIS
   logic unused_count;
@@ -222,11 +222,22 @@ module wfec_ratedm_wcb
   wfec_ratedm_wcb_no_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overlap == '0);
 
-  // a read-modify-write never overtakes another one on the same slice
+  // A read-modify-write never reads a slice whose earlier read-modify-write has not yet issued
+  // its write. The order of the requests keeps this: a key recurs only after the trackers have
+  // passed every other word the job uses in that ram, at least four other slices (K = 40 gives
+  // five words a ram), while at most LLR_PORT_RD_LAT reads are in flight. Writes and reads
+  // otherwise reach the ram in the order of the port, so no other read sees a stale entry.
+  logic [LLR_PORT_RD_LAT-1:0] rmw_same_key;
+
+  always_comb begin
+    for (int d = 0; d < LLR_PORT_RD_LAT; d++) begin
+      rmw_same_key[d] = rd_valid_r[d] && rd_r[d].key == q_head.key;
+    end
+  end
+
   wfec_ratedm_wcb_rmw_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (q_pop && head_rmw) |->
-      !(rd1_valid_r && rd1_r.key == q_head.key) && !(rd2_valid_r && rd2_r.key == q_head.key));
+      (q_pop && head_rmw) |-> rmw_same_key == '0);
 
   wfec_ratedm_wcb_flush_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_buf |-> !i_grp_valid);
@@ -240,23 +251,23 @@ module wfec_ratedm_wcb
     logic [LLR_W-1:0] fresh;
     logic signed [LLR_W:0] sum;
     for (int x = 0; x < WORD_ENTRIES; x++) begin
-      stored = i_rsp.rdata[32'(rd2_lane)*WORD_ENTRIES+x];
-      fresh = rd2_r.data[x];
+      stored = i_rsp.rdata[32'(rd_lane)*WORD_ENTRIES+x];
+      fresh = rd_last.data[x];
       sum = $signed({stored[LLR_W-1], stored}) + $signed({fresh[LLR_W-1], fresh});
-      cov_opposite[x] = o_req.en && rd2_r.mask[x] && stored != '0 && fresh != '0 &&
+      cov_opposite[x] = o_req.en && rd_last.mask[x] && stored != '0 && fresh != '0 &&
           stored[LLR_W-1] != fresh[LLR_W-1] &&
           ($signed(stored) <= -LLR_MAX || $signed(stored) == LLR_MAX ||
           $signed(fresh) <= -LLR_MAX || $signed(fresh) == LLR_MAX);
-      cov_clip[x] = o_req.en && rd2_r.mask[x] &&
+      cov_clip[x] = o_req.en && rd_last.mask[x] &&
           (sum > $signed({1'b0, LLR_MAX}) || sum < -$signed({1'b0, LLR_MAX}));
     end
   end
 
   wfec_ratedm_wcb_cov_opposite_limit :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) rd2_valid_r && cov_opposite != '0);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rd_last_valid && cov_opposite != '0);
 
   wfec_ratedm_wcb_cov_clip :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) rd2_valid_r && cov_clip != '0);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rd_last_valid && cov_clip != '0);
 `endif
 
 endmodule
