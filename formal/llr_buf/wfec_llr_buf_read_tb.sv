@@ -19,6 +19,8 @@ module wfec_llr_buf_read_tb
   llr_port_rsp_t port_rsp_gold;
   llr_port_rsp_t exec_rsp_gold;
   logic inject_taken_gold;
+  logic port_half_q = 1'b0;
+  logic port_en_q = 1'b0;
   int errors = 0;
   int gold_differs = 0;
 
@@ -91,11 +93,14 @@ module wfec_llr_buf_read_tb
       port_req = random_req();
       exec_req = random_req();
 
-      // one half a port while both are active, as the buffer asserts
-      if (port_half == exec_half && |{port_req[0].en, port_req[1].en, port_req[2].en} &&
+      // one half a port while both are active, as the buffer asserts; the load request reaches
+      // the RAMs a cycle after it is offered
+      if (port_half_q == exec_half && port_en_q &&
           |{exec_req[0].en, exec_req[1].en, exec_req[2].en}) begin
-        port_req = '0;
+        exec_req = '0;
       end
+      port_half_q = port_half;
+      port_en_q = |{port_req[0].en, port_req[1].en, port_req[2].en};
       #1;
       if (exec_rsp_text != exec_rsp_read || port_rsp_text != port_rsp_read ||
           inject_taken_text != inject_taken_read) begin
