@@ -7,7 +7,7 @@ module wfec_llr_buf
     input logic i_port_half,
     input logic i_exec_half,
 
-    input  llr_port_req_t i_port_req,
+    input  llr_load_req_t i_port_req,
     output llr_port_rsp_t o_port_rsp,
     input  llr_port_req_t i_exec_req,
     output llr_port_rsp_t o_exec_rsp,
@@ -22,7 +22,8 @@ module wfec_llr_buf
   llr_rsp_t ram_rsp[HALVES][LLR_RAMS];
   logic [LLR_RAMS-1:0] inject_ram;
   logic [LLR_RAMS-1:0] ram_written;
-  llr_port_req_t port_req_r;
+  llr_load_req_t port_req_r;
+  llr_port_req_t port_req_word;
   logic [LLR_RAMS-1:0] port_en_r;
   logic port_req_half_r;
   logic [RAM_RD_LAT-1:0] port_half_r;
@@ -49,14 +50,35 @@ module wfec_llr_buf
     port_req_r <= i_port_req;
   end
 
+  // the enables come from their own reset flops
+  logic [LLR_RAMS-1:0] unused_port_en;
+  always_comb begin
+    for (int r = 0; r < LLR_RAMS; r++) unused_port_en[r] = port_req_r[r].en;
+  end
+
+  // the lane's entries of the word; the data goes to every lane and the mask picks one
+  always_comb begin
+    for (int r = 0; r < LLR_RAMS; r++) begin
+      port_req_word[r].en   = port_en_r[r];
+      port_req_word[r].we   = port_req_r[r].we;
+      port_req_word[r].addr = port_req_r[r].addr;
+      for (int l = 0; l < LANES; l++) begin
+        for (int x = 0; x < WORD_ENTRIES; x++) begin
+          port_req_word[r].wmask[l*WORD_ENTRIES+x] =
+              port_req_r[r].wmask[x] && (port_req_r[r].lane == 2'(l));
+          port_req_word[r].wdata[l*WORD_ENTRIES+x] = port_req_r[r].wdata[x];
+        end
+      end
+    end
+  end
+
   // port multiplexers
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
       for (int r = 0; r < LLR_RAMS; r++) begin
         // both ports may name one half while one of them is idle
         if (port_req_half_r == 1'(h) && port_en_r[r]) begin
-          ram_req[h][r]    = port_req_r[r];
-          ram_req[h][r].en = 1'b1;
+          ram_req[h][r] = port_req_word[r];
         end else if (i_exec_half == 1'(h)) begin
           ram_req[h][r] = i_exec_req[r];
         end else begin

@@ -316,6 +316,19 @@ package wfec_pkg;
   } llr_rsp_t;
 
   typedef llr_req_t [LLR_RAMS-1:0] llr_port_req_t;
+
+  // a load port request names one lane of a word, because every writer on the load side fills
+  // entries of one lane at a time; the buffer spreads it over the word after its register
+  typedef struct packed {
+    logic en;
+    logic we;
+    logic [WADDR_W-1:0] addr;
+    logic [1:0] lane;
+    logic [WORD_ENTRIES-1:0] wmask;
+    logic [WORD_ENTRIES-1:0][LLR_W-1:0] wdata;
+  } llr_lane_req_t;
+
+  typedef llr_lane_req_t [LLR_RAMS-1:0] llr_load_req_t;
   typedef llr_rsp_t [LLR_RAMS-1:0] llr_port_rsp_t;
 
   // unit state machines

@@ -71,7 +71,7 @@ module wfec_ratedm
     output logic                  o_hwr_flush,
 
     // llr buffer, load side
-    output llr_port_req_t o_buf_req,
+    output llr_load_req_t o_buf_req,
     input  llr_port_rsp_t i_buf_rsp
 );
 
@@ -105,8 +105,8 @@ module wfec_ratedm
   logic raw_done;
   logic raw_ready;
   logic raw_beat_err;
-  llr_req_t raw_req;
-  llr_port_req_t wb_buf_req;
+  llr_lane_req_t raw_req;
+  llr_load_req_t wb_buf_req;
 
   function automatic logic raw_job(input opcode_e opcode);
     return (opcode == OP_TC_ENC) || (opcode == OP_CC_ENC);
@@ -159,7 +159,7 @@ module wfec_ratedm
   logic grp_can_load;
   logic [LLR_RAMS-1:0] wcb_buf_valid;
   logic [LLR_RAMS-1:0] wcb_idle;
-  llr_port_req_t wcb_req;
+  llr_load_req_t wcb_req;
 
   // job start
   always_ff @(posedge i_clk) begin
@@ -324,6 +324,7 @@ module wfec_ratedm
       o_buf_req[RAM_SYS].en   = 1'b1;
       o_buf_req[RAM_SYS].we   = 1'b1;
       o_buf_req[RAM_SYS].addr = WADDR_W'(fill_word_r);
+      o_buf_req[RAM_SYS].lane = 2'd0;
       for (int x = 0; x < WORD_ENTRIES; x++) begin
         o_buf_req[RAM_SYS].wmask[x] = ({fill_word_r, 3'(x)} < filler_r);
         o_buf_req[RAM_SYS].wdata[x] = LLR_MAX;

@@ -25,7 +25,7 @@ module wfec_ratedm_grp
     // combining buffers
     output logic          [LLR_RAMS-1:0] o_buf_valid,
     output logic          [LLR_RAMS-1:0] o_idle,
-    output llr_port_req_t                o_req,
+    output llr_load_req_t                o_req,
     input  llr_port_rsp_t                i_rsp,
     output logic                         o_parity_hit,
     output logic          [         1:0] o_parity_ram

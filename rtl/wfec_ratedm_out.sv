@@ -39,7 +39,7 @@ module wfec_ratedm_out
     output logic                  o_hwr_flush,
 
     // llr buffer, load side on the write-back half
-    output llr_port_req_t o_buf_req,
+    output llr_load_req_t o_buf_req,
     input  llr_port_rsp_t i_buf_rsp
 );
 

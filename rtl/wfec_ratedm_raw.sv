@@ -17,7 +17,7 @@ module wfec_ratedm_raw
     input  logic [AXI_DW-1:0] i_beat,
     output logic              o_beat_ready,
 
-    output llr_req_t o_req
+    output llr_lane_req_t o_req
 );
 
   localparam int unsigned LO_W = $clog2(WORD_ENTRIES);
@@ -137,9 +137,10 @@ module wfec_ratedm_raw
       o_req.en   = 1'b1;
       o_req.we   = 1'b1;
       o_req.addr = word_r;
+      o_req.lane = lane_r;
       for (int x = 0; x < WORD_ENTRIES; x++) begin
-        o_req.wmask[32'(lane_r)*WORD_ENTRIES+x] = CNT_W'(x) < need;
-        o_req.wdata[32'(lane_r)*WORD_ENTRIES+x] = LLR_W'(hold_r[x]);
+        o_req.wmask[x] = CNT_W'(x) < need;
+        o_req.wdata[x] = LLR_W'(hold_r[x]);
       end
     end
   end

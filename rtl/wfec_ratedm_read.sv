@@ -22,7 +22,7 @@ module wfec_ratedm_read
     output logic [                   1:0]            o_parity_ram,
 
     // llr buffer, load side on the write-back half
-    output llr_port_req_t o_buf_req,
+    output llr_load_req_t o_buf_req,
     input  llr_port_rsp_t i_buf_rsp
 );
 

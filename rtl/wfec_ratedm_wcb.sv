@@ -23,7 +23,7 @@ module wfec_ratedm_wcb
     output logic o_buf_valid,
     output logic o_idle,
 
-    output llr_req_t o_req,
+    output llr_lane_req_t o_req,
     input  llr_rsp_t i_rsp,
     output logic     o_parity_err
 );
@@ -173,19 +173,18 @@ module wfec_ratedm_wcb
       o_req.en   = !i_stop && !o_parity_err;
       o_req.we   = 1'b1;
       o_req.addr = rd_last.key[WADDR_W-1:0];
+      o_req.lane = rd_lane;
+      o_req.wmask = rd_last.mask;
       for (int x = 0; x < WORD_ENTRIES; x++) begin
-        o_req.wmask[32'(rd_lane)*WORD_ENTRIES+x] = rd_last.mask[x];
-        o_req.wdata[32'(rd_lane)*WORD_ENTRIES+x] =
-            sat_add_llr(i_rsp.rdata[32'(rd_lane)*WORD_ENTRIES+x], rd_last.data[x]);
+        o_req.wdata[x] = sat_add_llr(i_rsp.rdata[32'(rd_lane)*WORD_ENTRIES+x], rd_last.data[x]);
       end
     end else if (q_pop) begin
       o_req.en   = 1'b1;
       o_req.we   = !head_rmw;
       o_req.addr = q_head.key[WADDR_W-1:0];
-      for (int x = 0; x < WORD_ENTRIES; x++) begin
-        o_req.wmask[32'(q_head.key[KEY_W-2-:2])*WORD_ENTRIES+x] = q_head.mask[x];
-        o_req.wdata[32'(q_head.key[KEY_W-2-:2])*WORD_ENTRIES+x] = q_head.data[x];
-      end
+      o_req.lane = q_head.key[KEY_W-2-:2];
+      o_req.wmask = q_head.mask;
+      o_req.wdata = q_head.data;
       if (head_rmw) begin
         o_req.wmask = '0;
         o_req.wdata = '0;

@@ -136,7 +136,8 @@ module wfec_top
   logic wb_flush;
 
   // llr buffer ports
-  llr_port_req_t port_req, exec_req;
+  llr_load_req_t port_req;
+  llr_port_req_t exec_req;
   llr_port_rsp_t port_rsp, exec_rsp;
 
   // map processors

@@ -5,7 +5,7 @@ module wfec_llr_buf_miter
     input logic          i_rst_n,
     input logic          i_port_half,
     input logic          i_exec_half,
-    input llr_port_req_t i_port_req,
+    input llr_load_req_t i_port_req,
     input llr_port_req_t i_exec_req,
     input ram_group_e    i_inject_group
 );

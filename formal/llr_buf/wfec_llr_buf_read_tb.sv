@@ -8,7 +8,7 @@ module wfec_llr_buf_read_tb
   logic rst_n = 1'b0;
   logic port_half;
   logic exec_half;
-  llr_port_req_t port_req;
+  llr_load_req_t port_req;
   llr_port_req_t exec_req;
   llr_port_rsp_t port_rsp_text;
   llr_port_rsp_t exec_rsp_text;
@@ -65,6 +65,21 @@ module wfec_llr_buf_read_tb
   );
 
   // random requests on both ports, halves changing at any cycle
+  function automatic llr_load_req_t random_load_req();
+    llr_load_req_t req;
+    for (int r = 0; r < LLR_RAMS; r++) begin
+      req[r].en = 1'($urandom);
+      req[r].we = 1'($urandom);
+      req[r].addr = WADDR_W'($urandom_range(0, LLR_WORDS - 1));
+      req[r].lane = 2'($urandom);
+      for (int e = 0; e < WORD_ENTRIES; e++) begin
+        req[r].wmask[e] = 1'($urandom);
+        req[r].wdata[e] = LLR_W'($urandom);
+      end
+    end
+    return req;
+  endfunction
+
   function automatic llr_port_req_t random_req();
     llr_port_req_t req;
     for (int r = 0; r < LLR_RAMS; r++) begin
@@ -90,7 +105,7 @@ module wfec_llr_buf_read_tb
       rst_n = (cycle >= 2);
       port_half = 1'($urandom);
       exec_half = 1'($urandom);
-      port_req = random_req();
+      port_req = random_load_req();
       exec_req = random_req();
 
       // one half a port while both are active, as the buffer asserts; the load request reaches
