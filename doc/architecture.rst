@@ -166,6 +166,25 @@ the entries they consume, because a job leaves some entries unwritten (lanes 1
 to 3 of a convolutional job, addresses at and above M in the last word of a
 segment).
 
+The LLR buffer has a load port, used by ``wfec_ratedm``, and an execute port,
+used by ``wfec_iter``, ``wfec_vit`` and ``wfec_enc``. Each port names one half,
+and the two never name the same half while both are active. A load port
+request names one lane of a word (address, lane, eight mask bits and eight
+values a RAM), because every writer on the load side fills one lane at a time.
+The buffer registers it with its half ahead of the half multiplexers and only
+then spreads it over the word, so no logic of a response reaches a macro input
+in the cycle of that response: before this register the read-modify-write of
+the rate de-matcher ran from a read register of one half through its parity
+check and the saturating add into the data input of a macro. The register holds
+68 bits a RAM, against 234 for a whole word. Load port reads therefore return
+data three cycles after the request (``LLR_PORT_RD_LAT``), execute port reads
+two. Requests reach the RAMs in the order they are made, so a read sees every
+write made before it on the same port. The execute port is not registered;
+the unit that starts the execute step on a half does so only after the load's
+done, which comes at least a cycle after its last request has been applied,
+and ``wfec_llr_buf`` asserts that its registered load request and the execute
+request never meet in one half.
+
 Every RAM sits behind ``wfec_ram_sp`` or ``wfec_ram_2p``. Read data and error
 flags appear two cycles after the request, because the macro output is
 registered before any logic. Arrays over 4,096 bits map to IHP SG13G2 SRAM
@@ -364,6 +383,23 @@ module                     contents
 ``wfec_ratedm_out``        write-back sequence, packer and its DMA client
 ``wfec_ratedm_read``       write-back reader over the circular buffer
 =========================  ====================================================
+
+Each combining buffer closes slices of eight entries of one word and lane and
+queues them for the load port. A slice whose positions have already been
+written in this job (repetition, and the second HARQ pass) is a
+read-modify-write: the read is issued from the queue, and the write of the
+saturated sums follows when the data returns, three cycles later. The port
+takes a queued slice in every cycle except those of such writes, so up to three
+reads are in flight and a read-modify-write costs two port cycles. A slice
+never reads a word whose earlier read-modify-write has not yet written it
+back: a word and lane recur only after the trackers have passed every other
+word of that RAM in the job, at least four other slices, and
+``wfec_ratedm_wcb`` asserts the rule. Plain writes and reads reach the RAM in
+the order of the port, so the second HARQ pass reads what the first wrote.
+
+The write-back reader keeps its reads in flight and a chunk queue of
+``LLR_PORT_RD_LAT`` + 2 entries, so it issues one read a cycle while the packer
+takes one chunk a cycle.
 
 The load, HARQ read and write-back each drive one ``wfec_ratedm_client``. The
 request is raised at the job start, and once more for the load at the end of
