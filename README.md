@@ -178,7 +178,7 @@ is a known data corruption or hang.
 - The small flop queues carry no parity: the DMA's read route queue (4 x 7
   bits), write route and response queues (2 x 14, 2 x 2), the turbo output
   packer's queue (8 x 12), the rate de-matcher's chunk and combine queues
-  (5 x 52, 2 x 67), the LLR buffer's load port register (3 x 66 bits, the
+  (5 x 52, 2 x 67), the LLR buffer's load port register (3 x 68 bits, the
   parity bits are formed behind it) and the data in the prefetch queue of the
   RAM FIFO (4 x 67). The DMA's load, HARQ read, output, HARQ write and
   completion buffers do.
