@@ -80,6 +80,7 @@ module wfec_ctrl
 
   // ring state
   logic wr_ring_size, wr_abort;
+  logic [ABORT_W-1:0] abort_index;
   logic [L_W-1:0] ring_log2;
   logic [PTR_W-1:0] ring_size, ptr_mask;
   logic [TAG_W-1:0] index_mask;
@@ -150,6 +151,7 @@ module wfec_ctrl
       .o_irq              (o_irq),
       .o_wr_ring_size     (wr_ring_size),
       .o_wr_abort         (wr_abort),
+      .o_abort_index      (abort_index),
       .o_ring_log2        (ring_log2),
       .o_ring_size        (ring_size),
       .o_ptr_mask         (ptr_mask),
@@ -265,7 +267,7 @@ module wfec_ctrl
       .o_head_detail    (head_detail),
       .i_pop            (pop),
       .i_abort          (wr_abort),
-      .i_abort_index    (i_pwdata[ABORT_W-1:0]),
+      .i_abort_index    (abort_index),
       .o_abort_hit      (fetch_abort_hit),
       .i_wdog_limit     (wdog_limit),
       .o_hang           (fetch_hang),
@@ -304,7 +306,7 @@ module wfec_ctrl
       .i_chk_ok     (i_chk_ok),
       .i_chk_detail (i_chk_detail),
       .i_abort      (wr_abort),
-      .i_abort_index(i_pwdata[ABORT_W-1:0]),
+      .i_abort_index(abort_index),
       .o_abort_hit  (adm_abort_hit),
       .i_freeze     (wr_abort),
       .i_halt       (halting),
@@ -326,7 +328,7 @@ module wfec_ctrl
       .o_rec_index  (seq_rec_index),
       .o_rec        (seq_rec),
       .i_abort      (wr_abort),
-      .i_abort_index(i_pwdata[ABORT_W-1:0]),
+      .i_abort_index(abort_index),
       .o_abort_hit  (seq_abort_hit),
       .i_freeze     (wr_abort),
       .i_wdog_limit (wdog_limit),
@@ -457,7 +459,7 @@ module wfec_ctrl
   assign abort_count = count_ok && !seq_draining && abort_pend_r && written_r == abort_ptr_r;
   assign abort_hit = wr_abort && !abort_miss;
   assign abort_ptr = (written_r +
-                      PTR_W'((TAG_W'(i_pwdata[ABORT_W-1:0]) - written_r[TAG_W-1:0]) & index_mask))
+                      PTR_W'((TAG_W'(abort_index) - written_r[TAG_W-1:0]) & index_mask))
       & ptr_mask;
 
   always_ff @(posedge i_clk) begin

@@ -21,6 +21,7 @@ module wfec_ctrl_regs
     // write strobes
     output logic o_wr_ring_size,
     output logic o_wr_abort,
+    output logic [7:0] o_abort_index,
 
     // ring state
     output logic [   L_W-1:0] o_ring_log2,
@@ -101,6 +102,8 @@ module wfec_ctrl_regs
   logic [APB_DW-1:0] read_data;
   logic wr_ctrl, wr_desc_base, wr_cpl_base, wr_ring_size, wr_desc_tail, wr_cpl_head;
   logic wr_irq_status, wr_irq_enable, wr_wdog, wr_abort, wr_inject;
+  logic abort_sel_r;
+  logic [7:0] abort_index_r;
 
   function automatic logic [PTR_W-1:0] ring_dist(
       input logic [PTR_W-1:0] from, input logic [PTR_W-1:0] to, input logic [PTR_W-1:0] mask);
@@ -124,6 +127,14 @@ module wfec_ctrl_regs
   };
   assign busy = i_fetch_busy || (jobs_in_flight != '0 && !i_halted) || !i_cpl_idle ||
       i_halting || i_adm_busy;
+
+  // An APB master holds address, direction, strobes and data from the setup phase through the
+  // access phase, so the ABORT write, which holds admission and the step moves and names a job,
+  // is decoded from the values of the cycle before. Its only error is a partial strobe.
+  always_ff @(posedge i_clk) begin
+    abort_sel_r   <= i_paddr == REG_ABORT && i_pstrb == STRB_ALL;
+    abort_index_r <= i_pwdata[7:0];
+  end
 
   // apb
   assign apb_access = i_psel && i_penable && pready_r;
@@ -224,7 +235,7 @@ module wfec_ctrl_regs
   assign wr_irq_status = apb_write && !apb_err && i_paddr == REG_IRQ_STATUS;
   assign wr_irq_enable = apb_write && !apb_err && i_paddr == REG_IRQ_ENABLE;
   assign wr_wdog = apb_write && !apb_err && i_paddr == REG_WDOG_LIMIT;
-  assign wr_abort = apb_write && !apb_err && i_paddr == REG_ABORT;
+  assign wr_abort = apb_write && abort_sel_r;
   assign wr_inject = apb_write && !apb_err && i_paddr == REG_ERR_INJECT;
 
   // nothing completes on the bus while reset is asserted
@@ -306,6 +317,7 @@ module wfec_ctrl_regs
 
   assign o_wr_ring_size = wr_ring_size;
   assign o_wr_abort = wr_abort;
+  assign o_abort_index = abort_index_r;
   assign o_ring_log2 = ring_log2_r;
   assign o_ring_size = ring_size;
   assign o_ptr_mask = ptr_mask;
@@ -337,7 +349,12 @@ module wfec_ctrl_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_halted |-> !busy);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ring_size |-> !busy && !enable_r);
 
-  // apb
+  // apb, and the decode of the ABORT write from the values of the setup phase
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_psel && i_penable) |->
+                   $stable(i_paddr) && $stable(i_pwrite) && $stable(i_pstrb) && $stable(i_pwdata));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   wr_abort == (apb_write && !apb_err && i_paddr == REG_ABORT));
   assert property (@(posedge i_clk) o_pslverr |-> o_pready);
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_irq && o_prdata == '0);
 `endif

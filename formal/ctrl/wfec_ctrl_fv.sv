@@ -140,6 +140,23 @@ module wfec_ctrl_fv
   assign wr_abort = accepted && i_paddr == REG_ABORT;
   assign abort_index = i_pwdata[7:0];
 
+  // an APB master holds its request from the setup phase through the access phase
+  logic pwrite_r;
+  logic [APB_AW-1:0] paddr_r;
+  logic [APB_DW-1:0] pwdata_r;
+
+  always_ff @(posedge i_clk) begin
+    pwrite_r <= i_pwrite;
+    paddr_r  <= i_paddr;
+    pwdata_r <= i_pwdata;
+  end
+
+  always_comb begin
+    if (i_psel && i_penable) begin
+      assume (i_pwrite == pwrite_r && i_paddr == paddr_r && i_pwdata == pwdata_r);
+    end
+  end
+
   // the ring is sized once before anything else, bases stay 0, CPL_HEAD only moves over written records
   always_comb begin
     if (access) begin
