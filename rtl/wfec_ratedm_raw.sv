@@ -64,9 +64,10 @@ module wfec_ratedm_raw
     end
   end
 
-  // one word of one lane per write, once enough bits are held
+  // One word of one lane per write, once enough bits are held. A stop only withholds the write
+  // and ends the job: the stop comes late in the cycle, and nothing held is read after it.
   assign need = (word_r == last_word_r) ? tail_r : CNT_W'(WORD_ENTRIES);
-  assign write = active_r && !i_stop && (count_r >= HOLD_W'(need));
+  assign write = active_r && (count_r >= HOLD_W'(need));
 
   assign o_beat_ready = active_r && (bits_left_r != '0) && (count_r <= HOLD_W'(AXI_DW));
   assign take = o_beat_ready && i_beat_valid;
@@ -87,7 +88,7 @@ module wfec_ratedm_raw
       end else begin
         word_nxt = '0;
         lane_nxt = lane_r + 2'd1;
-        done_nxt = (lane_r == last_lane_r);
+        done_nxt = (lane_r == last_lane_r) && !i_stop;
       end
     end
     count_nxt = kept;
@@ -133,7 +134,7 @@ module wfec_ratedm_raw
 
   always_comb begin
     o_req = '0;
-    if (write) begin
+    if (write && !i_stop) begin
       o_req.en   = 1'b1;
       o_req.we   = 1'b1;
       o_req.addr = word_r;
