@@ -8,6 +8,7 @@ module wfec_llr_buf
     input logic i_exec_half,
 
     input  llr_load_req_t i_port_req,
+    input  logic          i_port_cancel,
     output llr_port_rsp_t o_port_rsp,
     input  llr_port_req_t i_exec_req,
     output llr_port_rsp_t o_exec_rsp,
@@ -35,13 +36,14 @@ module wfec_llr_buf
   // The load port's request and half are registered ahead of the half multiplexers, so that no
   // logic of its users (the read-modify-write of the rate de-matcher) reaches a macro input in
   // the cycle of a response. The port keeps the order of its requests, so a read sees every
-  // write issued before it. Only the enables are reset; the rest is qualified by them.
+  // write issued before it. Only the enables are reset; the rest is qualified by them. A cancel
+  // withdraws the requests of its cycle; it may come late, because it only reaches the enables.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       port_en_r       <= '0;
       port_req_half_r <= 1'b0;
     end else begin
-      for (int r = 0; r < LLR_RAMS; r++) port_en_r[r] <= i_port_req[r].en;
+      for (int r = 0; r < LLR_RAMS; r++) port_en_r[r] <= i_port_req[r].en && !i_port_cancel;
       port_req_half_r <= i_port_half;
     end
   end

@@ -72,6 +72,7 @@ module wfec_ratedm
 
     // llr buffer, load side
     output llr_load_req_t o_buf_req,
+    output logic          o_buf_cancel,
     input  llr_port_rsp_t i_buf_rsp
 );
 
@@ -142,6 +143,7 @@ module wfec_ratedm
   logic [SLOTS-1:0][ADDR_W-1:0] trk_addr;
   logic [1:0] fill_word_r;
   logic fill_active_r;
+  logic fill_cycle;
 
   // stream counters
   logic signed [REM_W-1:0] rem_e_r, rem_e_nxt;
@@ -237,7 +239,9 @@ module wfec_ratedm
   assign gen_beat = slot_beat[0];
   assign gen_valid = (state_r == RDM_STREAM) && gen_more && (!gen_beat || src_valid);
   assign beat_err = gen_beat && src_err;
-  assign take = gen_valid && grp_can_load && !stop_now && !beat_err;
+  // a group taken in the cycle of a stop is dropped by the group register, and the trackers and
+  // counters start again with the next job, so the stop stays off this wide enable
+  assign take = gen_valid && grp_can_load && !beat_err;
 
   always_comb begin
     rem_e_nxt = rem_e_r;
@@ -282,6 +286,7 @@ module wfec_ratedm
       .i_rst_n     (i_rst_n),
       .i_clear     (i_start),
       .i_stop      (stop_now || state_r == RDM_STOP),
+      .i_port_stop (state_r == RDM_STOP),
       .i_flush_buf (state_r == RDM_FLUSH),
       .i_take      (take),
       .i_slot_beat (slot_beat),
@@ -320,7 +325,7 @@ module wfec_ratedm
   always_comb begin
     o_buf_req = wcb_req | wb_buf_req;
     if (state_r == RDM_RAW) o_buf_req[RAM_SYS] = raw_req;
-    if (fill_active_r && state_r == RDM_INIT) begin
+    if (fill_cycle) begin
       o_buf_req[RAM_SYS].en   = 1'b1;
       o_buf_req[RAM_SYS].we   = 1'b1;
       o_buf_req[RAM_SYS].addr = WADDR_W'(fill_word_r);
@@ -331,6 +336,12 @@ module wfec_ratedm
       end
     end
   end
+
+  // The combining buffers and the raw bits make their requests without the stop of the same
+  // cycle, which comes from the parity checks of the responses; the buffer withdraws those
+  // requests instead. The filler writes run only while both are idle and are not withdrawn.
+  assign fill_cycle = fill_active_r && state_r == RDM_INIT;
+  assign o_buf_cancel = stop_now && !fill_cycle;
 
   assign raw_beat_err = (state_r == RDM_RAW) && raw_ready && i_load_beat_valid && i_load_beat.err;
   assign stop_now = (state_r != RDM_IDLE && state_r != RDM_STOP) &&
@@ -569,6 +580,20 @@ module wfec_ratedm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (wb_buf_req[RAM_SYS].en || wb_buf_req[RAM_P1].en || wb_buf_req[RAM_P2].en) |->
       (state_r == RDM_IDLE));
+
+  // the filler writes are never withdrawn, so nothing else may write in their cycles
+  wfec_ratedm_fill_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_cycle |-> (wcb_req == '0) && !raw_req.en);
+
+  // a parity error of a combining buffer's read withdraws its write-back
+  wfec_ratedm_parity_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      parity_hit |-> o_buf_cancel || state_r == RDM_STOP);
+
+  // the raw bits write only in their state, where the stop withdraws them
+  wfec_ratedm_raw_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) raw_req.en |-> state_r == RDM_RAW);
 
   // rmw passes need a circular buffer longer than the ram pipelines
   wfec_ratedm_ncb_floor :

@@ -9,6 +9,7 @@ module wfec_ratedm_grp
     // step control
     input logic i_clear,
     input logic i_stop,
+    input logic i_port_stop,
     input logic i_flush_buf,
 
     // next group from the trackers and the source
@@ -102,7 +103,7 @@ module wfec_ratedm_grp
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_clear     (i_clear),
-        .i_stop      (i_stop),
+        .i_stop      (i_port_stop),
         .i_grp_valid (grp_valid_r),
         .i_grp_fresh (grp_fresh_r),
         .i_sel       (wcb_sel[r]),
@@ -130,7 +131,8 @@ module wfec_ratedm_grp
 
 `ifndef SYNTHESIS
   wfec_ratedm_grp_take_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |=> grp_valid_r && grp_fresh_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take && !i_stop |=> grp_valid_r && grp_fresh_r);
 `endif
 
 endmodule

@@ -64,8 +64,8 @@ module wfec_ratedm_raw
     end
   end
 
-  // One word of one lane per write, once enough bits are held. A stop only withholds the write
-  // and ends the job: the stop comes late in the cycle, and nothing held is read after it.
+  // One word of one lane per write, once enough bits are held. A stop ends the job, and the LLR
+  // buffer withdraws a write of its cycle: the stop comes late, and nothing held is read after it.
   assign need = (word_r == last_word_r) ? tail_r : CNT_W'(WORD_ENTRIES);
   assign write = active_r && (count_r >= HOLD_W'(need));
 
@@ -134,7 +134,7 @@ module wfec_ratedm_raw
 
   always_comb begin
     o_req = '0;
-    if (write && !i_stop) begin
+    if (write) begin
       o_req.en   = 1'b1;
       o_req.we   = 1'b1;
       o_req.addr = word_r;

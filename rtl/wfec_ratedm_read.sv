@@ -85,6 +85,7 @@ module wfec_ratedm_read
   logic [CNT_W-1:0] advance_bits;
   logic [1:0] advance_phase;
   logic [K_W-1:0] addr_after;
+  logic ask;
   logic issue;
 
   // read pipeline and chunk queue
@@ -193,7 +194,10 @@ module wfec_ratedm_read
     in_flight = '0;
     for (int i = 0; i < LLR_PORT_RD_LAT; i++) in_flight += QCNT_W'(flight_r[i].valid);
   end
-  assign issue = i_run && walk_active_r && !i_stop && (32'(q_count) + 32'(in_flight) < QDEPTH);
+  // A read is asked for without the stop, which comes from the parity check of a response; a
+  // read of the stop's cycle changes nothing, because the stop empties the reads in flight.
+  assign ask = i_run && walk_active_r && (32'(q_count) + 32'(in_flight) < QDEPTH);
+  assign issue = ask && !i_stop;
 
   always_comb begin
     walk_active_nxt = walk_active_r;
@@ -275,6 +279,8 @@ module wfec_ratedm_read
       issue_info.rate  = rate;
       issue_info.first = VAL_W'(32'(walk_addr_r[LO_W-1:0]) * 32'(rate) + 32'(walk_phase_r));
       issue_info.count = count;
+    end
+    if (ask) begin
       for (int r = 0; r < LLR_RAMS; r++) begin
         if (turbo_r) o_buf_req[r].en = walk_par_r ? (r != RAM_SYS) : (r == RAM_SYS);
         else o_buf_req[r].en = (r != RAM_P2) || rate3_r;

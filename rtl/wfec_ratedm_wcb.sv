@@ -170,7 +170,7 @@ module wfec_ratedm_wcb
   always_comb begin
     o_req = '0;
     if (rd_last_valid) begin
-      o_req.en   = !i_stop && !o_parity_err;
+      o_req.en   = !i_stop;
       o_req.we   = 1'b1;
       o_req.addr = rd_last.key[WADDR_W-1:0];
       o_req.lane = rd_lane;

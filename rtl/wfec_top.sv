@@ -137,6 +137,7 @@ module wfec_top
 
   // llr buffer ports
   llr_load_req_t port_req;
+  logic port_cancel;
   llr_port_req_t exec_req;
   llr_port_rsp_t port_rsp, exec_rsp;
 
@@ -374,6 +375,7 @@ module wfec_top
       .i_hwr_burst      (hwr_burst),
       .o_hwr_flush      (hwr_flush),
       .o_buf_req        (port_req),
+      .o_buf_cancel     (port_cancel),
       .i_buf_rsp        (port_rsp)
   );
 
@@ -383,6 +385,7 @@ module wfec_top
       .i_port_half   (port_half),
       .i_exec_half   (exec_half),
       .i_port_req    (port_req),
+      .i_port_cancel (port_cancel),
       .o_port_rsp    (port_rsp),
       .i_exec_req    (exec_req),
       .o_exec_rsp    (exec_rsp),

@@ -6,6 +6,7 @@ module wfec_llr_buf_miter
     input logic          i_port_half,
     input logic          i_exec_half,
     input llr_load_req_t i_port_req,
+    input logic          i_port_cancel,
     input llr_port_req_t i_exec_req,
     input ram_group_e    i_inject_group
 );
@@ -23,6 +24,7 @@ module wfec_llr_buf_miter
       .i_port_half   (i_port_half),
       .i_exec_half   (i_exec_half),
       .i_port_req    (i_port_req),
+      .i_port_cancel (i_port_cancel),
       .o_port_rsp    (port_rsp_gold),
       .i_exec_req    (i_exec_req),
       .o_exec_rsp    (exec_rsp_gold),
@@ -36,6 +38,7 @@ module wfec_llr_buf_miter
       .i_port_half   (i_port_half),
       .i_exec_half   (i_exec_half),
       .i_port_req    (i_port_req),
+      .i_port_cancel (i_port_cancel),
       .o_port_rsp    (port_rsp_mutant),
       .i_exec_req    (i_exec_req),
       .o_exec_rsp    (exec_rsp_mutant),

@@ -9,6 +9,7 @@ module wfec_llr_buf_read_tb
   logic port_half;
   logic exec_half;
   llr_load_req_t port_req;
+  logic port_cancel;
   llr_port_req_t exec_req;
   llr_port_rsp_t port_rsp_text;
   llr_port_rsp_t exec_rsp_text;
@@ -30,6 +31,7 @@ module wfec_llr_buf_read_tb
       .i_port_half   (port_half),
       .i_exec_half   (exec_half),
       .i_port_req    (port_req),
+      .i_port_cancel (port_cancel),
       .o_port_rsp    (port_rsp_text),
       .i_exec_req    (exec_req),
       .o_exec_rsp    (exec_rsp_text),
@@ -43,6 +45,7 @@ module wfec_llr_buf_read_tb
       .i_port_half   (port_half),
       .i_exec_half   (exec_half),
       .i_port_req    (port_req),
+      .i_port_cancel (port_cancel),
       .o_port_rsp    (port_rsp_read),
       .i_exec_req    (exec_req),
       .o_exec_rsp    (exec_rsp_read),
@@ -57,6 +60,7 @@ module wfec_llr_buf_read_tb
       .i_port_half   (port_half),
       .i_exec_half   (exec_half),
       .i_port_req    (port_req),
+      .i_port_cancel (port_cancel),
       .o_port_rsp    (port_rsp_gold),
       .i_exec_req    (exec_req),
       .o_exec_rsp    (exec_rsp_gold),
@@ -98,6 +102,7 @@ module wfec_llr_buf_read_tb
     port_half = 1'b0;
     exec_half = 1'b1;
     port_req  = '0;
+    port_cancel = 1'b0;
     exec_req  = '0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       #1 clk = 1'b1;
@@ -106,6 +111,7 @@ module wfec_llr_buf_read_tb
       port_half = 1'($urandom);
       exec_half = 1'($urandom);
       port_req = random_load_req();
+      port_cancel = ($urandom_range(0, 7) == 0);
       exec_req = random_req();
 
       // one half a port while both are active, as the buffer asserts; the load request reaches
@@ -115,7 +121,7 @@ module wfec_llr_buf_read_tb
         exec_req = '0;
       end
       port_half_q = port_half;
-      port_en_q = |{port_req[0].en, port_req[1].en, port_req[2].en};
+      port_en_q = |{port_req[0].en, port_req[1].en, port_req[2].en} && !port_cancel;
       #1;
       if (exec_rsp_text != exec_rsp_read || port_rsp_text != port_rsp_read ||
           inject_taken_text != inject_taken_read) begin
