@@ -112,7 +112,12 @@ oldest entry, so records still leave in ring order. ``phase`` is added when the
 record is written, from the ``CPL_TAIL`` wrap bit.
 
 An ``ABORT`` write is offered to the prefetch queue, admission and both halves
-in the same cycle. Because the jobs in flight have distinct ring indices, at
+in the same cycle. An APB master holds address, strobes and data from the setup
+phase through the access phase, so ``wfec_ctrl_regs`` decodes the ``ABORT``
+write and registers its index in the setup phase; in the access phase the write
+is one gate from the APB handshake instead of passing the register decode and
+its pointer checks. An assertion checks that the inputs hold and that this
+decode agrees with the full one. Because the jobs in flight have distinct ring indices, at
 most one of them takes it, and abort miss is set when none does. The write also
 holds admission and step moves for that cycle, so a job never passes from one
 part to the next while the abort is decided.
