@@ -225,9 +225,12 @@ module wfec_ctrl_seq
       flush[h] = busy_r[h] && (has_err[h] || i_halt) && pend_after[h] != '0 &&
           !flushed_r[h] && !starting_r[h];
 
-      to_exec[h] = busy_r[h] && !has_err[h] && !err_set[h] && pend_r[h] == '0 &&
+      // A step move needs every unit done in an earlier cycle, so no answer and no watchdog
+      // can stop the job in the cycle of the move, and an abort write holds every move. The
+      // answers of this cycle therefore stay off the moves and the load take behind them.
+      to_exec[h] = busy_r[h] && !has_err[h] && pend_r[h] == '0 &&
           step_r[h] == STEP_LOAD && !exec_occ && !i_freeze && !i_halt;
-      to_wb[h] = busy_r[h] && !has_err[h] && !err_set[h] && pend_r[h] == '0 &&
+      to_wb[h] = busy_r[h] && !has_err[h] && pend_r[h] == '0 &&
           step_r[h] == STEP_EXEC && !wb_occ && !i_freeze && !i_halt &&
           (!wb_uses_port(job_r[h].opcode, job_r[h].harq_en) || !load_running);
       if (to_wb[h] && wb_uses_port(job_r[h].opcode, job_r[h].harq_en)) wb_port_start = 1'b1;
@@ -447,6 +450,8 @@ module wfec_ctrl_seq
       o_exec_start
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (forming & ~busy_r) == '0);
+  // a step move never meets a stop or a record of the same half
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((to_exec | to_wb) & (err_set | forming)) == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(abort_hit));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_busy);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> i_job.err == ERR_NONE);
