@@ -103,6 +103,8 @@ module wfec_ctrl_regs
   logic wr_ctrl, wr_desc_base, wr_cpl_base, wr_ring_size, wr_desc_tail, wr_cpl_head;
   logic wr_irq_status, wr_irq_enable, wr_wdog, wr_abort, wr_inject;
   logic abort_sel_r;
+  logic [APB_AW-1:0] paddr_r;
+  logic read_err;
   logic [7:0] abort_index_r;
 
   function automatic logic [PTR_W-1:0] ring_dist(
@@ -134,6 +136,7 @@ module wfec_ctrl_regs
   always_ff @(posedge i_clk) begin
     abort_sel_r   <= i_paddr == REG_ABORT && i_pstrb == STRB_ALL;
     abort_index_r <= i_pwdata[7:0];
+    paddr_r       <= i_paddr;
   end
 
   // apb
@@ -152,77 +155,86 @@ module wfec_ctrl_regs
   assign head_ok = ring_dist(wr_ptr, cpl_tail_r, ptr_mask) <= ring_size;
 
   always_comb begin
-    apb_err   = 1'b0;
-    read_data = '0;
+    apb_err = 1'b0;
     unique case (i_paddr)
+      REG_ID: apb_err = i_pwrite;
+      REG_STATUS: apb_err = i_pwrite;
+      REG_CTRL: apb_err = i_pwrite && strb_bad;
+      REG_DESC_BASE: apb_err = i_pwrite && (strb_bad || !ring_cfg_ok);
+      REG_CPL_BASE: apb_err = i_pwrite && (strb_bad || !ring_cfg_ok);
+      REG_RING_SIZE: apb_err = i_pwrite && (strb_bad || !ring_cfg_ok || !ring_log2_ok);
+      REG_DESC_TAIL: apb_err = i_pwrite && (strb_bad || !tail_ok);
+      REG_DESC_HEAD: apb_err = i_pwrite;
+      REG_CPL_HEAD: apb_err = i_pwrite && (strb_bad || !head_ok);
+      REG_CPL_TAIL: apb_err = i_pwrite;
+      REG_IRQ_STATUS: apb_err = i_pwrite && strb_bad;
+      REG_IRQ_ENABLE: apb_err = i_pwrite && strb_bad;
+      REG_WDOG_LIMIT: apb_err = i_pwrite && strb_bad;
+      REG_ABORT: apb_err = i_pwrite && strb_bad;
+      REG_ERR_INJECT: apb_err = i_pwrite && strb_bad;
+      REG_FATAL_INFO: apb_err = i_pwrite;
+      REG_FATAL_ADDR: apb_err = i_pwrite;
+      default: apb_err = 1'b1;
+    endcase
+  end
+
+  // Reads decode the address held since the setup phase, so only the handshake lies between
+  // the APB inputs and the read data. Reads fail only at an address without a register.
+  always_comb begin
+    read_err  = 1'b0;
+    read_data = '0;
+    unique case (paddr_r)
       REG_ID: begin
-        apb_err   = i_pwrite;
         read_data = ID_VALUE;
       end
       REG_STATUS: begin
-        apb_err   = i_pwrite;
         read_data = {15'd0, jobs_in_flight, 5'd0, i_halted || i_halting, busy, enable_r};
       end
       REG_CTRL: begin
-        apb_err   = i_pwrite && strb_bad;
         read_data = 32'(enable_r);
       end
       REG_DESC_BASE: begin
-        apb_err   = i_pwrite && (strb_bad || !ring_cfg_ok);
         read_data = {desc_base_r, DESC_LSB'(0)};
       end
       REG_CPL_BASE: begin
-        apb_err   = i_pwrite && (strb_bad || !ring_cfg_ok);
         read_data = {cpl_base_r, CPL_LSB'(0)};
       end
       REG_RING_SIZE: begin
-        apb_err   = i_pwrite && (strb_bad || !ring_cfg_ok || !ring_log2_ok);
         read_data = 32'(ring_log2_r);
       end
       REG_DESC_TAIL: begin
-        apb_err   = i_pwrite && (strb_bad || !tail_ok);
         read_data = 32'(desc_tail_r);
       end
       REG_DESC_HEAD: begin
-        apb_err   = i_pwrite;
         read_data = 32'(desc_head_r);
       end
       REG_CPL_HEAD: begin
-        apb_err   = i_pwrite && (strb_bad || !head_ok);
         read_data = 32'(cpl_head_r);
       end
       REG_CPL_TAIL: begin
-        apb_err   = i_pwrite;
         read_data = 32'(cpl_tail_r);
       end
       REG_IRQ_STATUS: begin
-        apb_err   = i_pwrite && strb_bad;
         read_data = 32'({irq_miss_r, irq_fatal_r, cpl_tail_r != cpl_head_r});
       end
       REG_IRQ_ENABLE: begin
-        apb_err   = i_pwrite && strb_bad;
         read_data = 32'(irq_enable_r);
       end
       REG_WDOG_LIMIT: begin
-        apb_err   = i_pwrite && strb_bad;
         read_data = wdog_limit_r;
       end
       REG_ABORT: begin
-        apb_err = i_pwrite && strb_bad;
       end
       REG_ERR_INJECT: begin
-        apb_err   = i_pwrite && strb_bad;
         read_data = 32'(inject_r);
       end
       REG_FATAL_INFO: begin
-        apb_err   = i_pwrite;
         read_data = {15'd0, i_fatal_ptr, 4'd0, i_fatal_cause};
       end
       REG_FATAL_ADDR: begin
-        apb_err   = i_pwrite;
         read_data = i_fatal_addr;
       end
-      default: apb_err = 1'b1;
+      default: read_err = 1'b1;
     endcase
   end
 
@@ -241,7 +253,7 @@ module wfec_ctrl_regs
   // nothing completes on the bus while reset is asserted
   assign o_pready = pready_r && i_rst_n;
   assign o_pslverr = apb_access && apb_err && i_rst_n;
-  assign o_prdata = (apb_read && !apb_err && i_rst_n) ? read_data : '0;
+  assign o_prdata = (apb_read && !read_err && i_rst_n) ? read_data : '0;
   assign o_irq = irq_r && i_rst_n;
 
   // register updates
@@ -355,6 +367,7 @@ module wfec_ctrl_regs
                    $stable(i_paddr) && $stable(i_pwrite) && $stable(i_pstrb) && $stable(i_pwdata));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    wr_abort == (apb_write && !apb_err && i_paddr == REG_ABORT));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_read |-> read_err == apb_err);
   assert property (@(posedge i_clk) o_pslverr |-> o_pready);
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_irq && o_prdata == '0);
 `endif
