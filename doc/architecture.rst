@@ -116,8 +116,13 @@ in the same cycle. An APB master holds address, strobes and data from the setup
 phase through the access phase, so ``wfec_ctrl_regs`` decodes the ``ABORT``
 write and registers its index in the setup phase; in the access phase the write
 is one gate from the APB handshake instead of passing the register decode and
-its pointer checks. An assertion checks that the inputs hold and that this
-decode agrees with the full one. Because the jobs in flight have distinct ring indices, at
+its pointer checks. Reads likewise take their data and error from the address
+registered in the setup phase and the register values of the access phase, so
+only the handshake lies between the APB inputs and ``o_prdata``. Assertions
+check that the inputs hold and that both decodes agree with the full one. Step
+moves and the load take do not wait for the unit answers of their cycle: a move
+needs every unit of the half done in an earlier cycle, so no answer or watchdog
+can stop the job in that cycle, and an ``ABORT`` write holds every move. Because the jobs in flight have distinct ring indices, at
 most one of them takes it, and abort miss is set when none does. The write also
 holds admission and step moves for that cycle, so a job never passes from one
 part to the next while the abort is decided.
@@ -184,7 +189,10 @@ check and the saturating add into the data input of a macro. The register holds
 68 bits a RAM, against 234 for a whole word. Load port reads therefore return
 data three cycles after the request (``LLR_PORT_RD_LAT``), execute port reads
 two. Requests reach the RAMs in the order they are made, so a read sees every
-write made before it on the same port. The execute port is not registered;
+write made before it on the same port. A cancel input withdraws the load
+requests of its cycle; it only reaches the enables' register, so the stop of
+the rate de-matcher, which comes late from the parity checks of the responses,
+need not pass the request logic. The execute port is not registered;
 the unit that starts the execute step on a half does so only after the load's
 done, which comes at least a cycle after its last request has been applied,
 and ``wfec_llr_buf`` asserts that its registered load request and the execute
@@ -405,6 +413,16 @@ the order of the port, so the second HARQ pass reads what the first wrote.
 The write-back reader keeps its reads in flight and a chunk queue of
 ``LLR_PORT_RD_LAT`` + 2 entries, so it issues one read a cycle while the packer
 takes one chunk a cycle.
+
+A stop of the load step (flush, bus or parity error) comes late in the cycle,
+because the parity checks of the responses feed it. It therefore acts through
+few registers: the combining buffers and the raw bits make their requests
+without it and the LLR buffer withdraws them, and a group is taken without it,
+since the group register drops a group taken in the cycle of a stop and the
+trackers and counters start again with the next job. Only the filler writes,
+which run while every other writer is idle, are not withdrawn. The write-back
+reader likewise asks for reads without its stop, which empties the reads in
+flight.
 
 The load, HARQ read and write-back each drive one ``wfec_ratedm_client``. The
 request is raised at the job start, and once more for the load at the end of
