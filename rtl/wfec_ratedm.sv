@@ -347,8 +347,9 @@ module wfec_ratedm
   assign stop_now = (state_r != RDM_IDLE && state_r != RDM_STOP) &&
       (i_flush || parity_hit || beat_err && gen_valid || raw_beat_err ||
        (i_load_done && i_load_err) || (i_hrd_done && i_hrd_err));
-  assign pass_end = (state_r == RDM_STREAM) && harq_pass_r && !gen_more && !grp_valid_nxt &&
-      !stop_now;
+  // The end of the harq pass is formed without the stop: a stop in the same cycle decides the
+  // state, drops the load request of the second pass and leaves nothing else that is read.
+  assign pass_end = (state_r == RDM_STREAM) && harq_pass_r && !gen_more && !grp_valid_nxt;
 
   // step sequence
   always_comb begin

@@ -35,6 +35,7 @@ module wfec_ratedm_grp
   localparam int unsigned KEY_W = 1 + 2 + WADDR_W;
 
   logic grp_valid_r, grp_valid_nxt;
+  logic grp_valid_kept;
   logic grp_fresh_r;
   logic [SLOTS-1:0] grp_en_r;
   logic [SLOTS-1:0][1:0] grp_ram_r;
@@ -49,14 +50,11 @@ module wfec_ratedm_grp
   // a group is held until every buffer has taken its slots
   assign grp_consumed = grp_valid_r && (&wcb_done);
   assign o_can_load   = !grp_valid_r || grp_consumed;
-  assign o_valid_next = grp_valid_nxt;
 
-  always_comb begin
-    grp_valid_nxt = grp_valid_r;
-    if (grp_consumed) grp_valid_nxt = 1'b0;
-    if (i_take) grp_valid_nxt = 1'b1;
-    if (i_stop) grp_valid_nxt = 1'b0;
-  end
+  // the next group state without the stop of this cycle, which decides over it anyway
+  assign grp_valid_kept = (grp_valid_r && !grp_consumed) || i_take;
+  assign grp_valid_nxt  = grp_valid_kept && !i_stop;
+  assign o_valid_next   = grp_valid_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
