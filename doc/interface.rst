@@ -661,7 +661,7 @@ Both write output bits ``o(e)``, bit e of the circular buffer read from
 position ``(rv_start + e) mod Ncb``, for e from 0 to E - 1, packed LSB first
 into ``ceil(E / 8)`` bytes at the output address.
 
-A TC_ENC job of K = 6,144 and E = 18,432 that runs alone takes 7,025 cycles
+A TC_ENC job of K = 6,144 and E = 18,432 that runs alone takes 7,026 cycles
 from admission to its completion record with 20 cycles of read latency
 (``make test``, test ``enc_k6144_alone``). Most of it is the load, the two
 encoder runs and the output write, which are each about Kn / 8 to Kn / 4

@@ -103,7 +103,7 @@ timing closure or a routed result, and the known issues below say what is left.
 | Viterbi fixed point against exhaustive ML at FER 1e-2, K = 40, 4 passes, 8,000 frames a point | gap at most 0.2 dB | rate 1/2 (561, 753): 0.075 dB, rate 1/3 (557, 663, 711): 0.044 dB | `make accuracy` |
 | recovery after an error or abort, to the completion write | within 2,000 cycles | 106 cycles at most over the bus, parity, watchdog and abort cases | `make test` (`builtin_err_*`) |
 | K = 512 convolutional job, four passes, Execute step | within 8,804 cycles | 8,756 cycles | `make test` (Viterbi unit testbench) |
-| TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,025 cycles | `make test` (`enc_k6144_alone`) |
+| TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles (7,025 before the LLR buffer's load port register) | `make test` (`enc_k6144_alone`) |
 | line and branch coverage of `rtl/`, top-level suite, second seeds and unit testbenches | at least 90 % each | 99.7 % of lines, 98.7 % of branch arms, 142 of 142 functional points hit; the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
 | mutants, every unit | each killed, proved equivalent or waived (at most two waived) | 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived (m31 and m34 from a rerun of the `wfec_vit` rows, see the CI row) | `make mutants` |
 | CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 30 minutes in all | with four layout runs on the machine: lint, test and elab in 174 s, ram-map 73 s, coverage 277 s, mutants 1,269 s, formal 2,324 s beside them, 2,501 s in all. That run failed on the proofs of m31 and m34, whose miters lacked the output client's new parity input; with the miters fixed, `make mutants MUTANT_UNITS=wfec_vit` proved both and killed m33 and m35 | `.ci/run` |
