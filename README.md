@@ -137,17 +137,24 @@ is a known data corruption or hang.
   | `wfec_siso` | +2.40 ns | +0.42 ns | +0.36 ns, without the repair after global routing | detailed routing, 50 % of the first pass |
   | rest, `WFEC_KMAX` 2048 | -3.34 ns | -1.19 ns (TNS -74.5 ns) | not reached | global routing |
 
-  The miss of the rest is in `wfec_llr_buf`. Its worst path after placement
-  runs from a read register of one buffer half through the read parity check
+  The miss of the rest was in `wfec_llr_buf`. Its worst path after placement
+  ran from a read register of one buffer half through the read parity check
   and the write-data logic to the data input of a macro in the other half
   (38 cells, buffers included). The whole-engine placement of `make synth`
-  shows the same unit worst, from `port_half_r` to a macro input (-5.183 ns,
+  showed the same unit worst, from `port_half_r` to a macro input (-5.183 ns,
   26 logic levels), ahead of `wfec_ctrl` (-1.106 ns) and `wfec_ratedm`
   (-0.356 ns). That placement ran on the RTL before this release's Viterbi and
-  DMA changes, where `wfec_vit` still had -1.502 ns. A register stage between the LLR buffer's port select
-  and its macro inputs is the proposed fix; it has not been made, because the
-  load and write-back latencies it adds must be checked against the throughput
-  limits.
+  DMA changes, where `wfec_vit` still had -1.502 ns. The LLR buffer now
+  registers its load port request ahead of the half multiplexers, the rate
+  de-matcher's stop withdraws requests at that register, and the controller
+  decodes the `ABORT` write and APB reads in the setup phase
+  (`doc/architecture.rst`). `tc_throughput` is unchanged at 106,084 cycles.
+  Neither `make synth` nor `make pnr` has been run on this RTL; the changes
+  were judged on the units alone, synthesized with Yosys and placed roughly
+  with OpenROAD (global placement and buffering, no timing-driven steps), whose
+  slack is far below the flow's and serves only to compare versions. The rate
+  de-matcher's remaining worst path runs from its group register through the
+  combining buffers' merge logic and the group handshake to its counters.
 - The `wfec_siso` layout skips the flow's repair after global routing, because
   that repair stopped with OpenROAD's GRT-0183 fault in the incremental
   router.
