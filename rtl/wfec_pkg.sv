@@ -297,6 +297,9 @@ package wfec_pkg;
   parameter int unsigned LLR_ENTRIES = LANES * WORD_ENTRIES;
   parameter int unsigned LLR_RAMS = 3;
   parameter int unsigned RAM_SYS = 0;
+  // the load port of the LLR buffer registers its request ahead of the RAMs, so its read data
+  // appears one cycle later than that of the execute port
+  parameter int unsigned LLR_PORT_RD_LAT = RAM_RD_LAT + 1;
   parameter int unsigned RAM_P1 = 1;
   parameter int unsigned RAM_P2 = 2;
 
@@ -314,6 +317,19 @@ package wfec_pkg;
   } llr_rsp_t;
 
   typedef llr_req_t [LLR_RAMS-1:0] llr_port_req_t;
+
+  // a load port request names one lane of a word, because every writer on the load side fills
+  // entries of one lane at a time; the buffer spreads it over the word after its register
+  typedef struct packed {
+    logic en;
+    logic we;
+    logic [WADDR_W-1:0] addr;
+    logic [1:0] lane;
+    logic [WORD_ENTRIES-1:0] wmask;
+    logic [WORD_ENTRIES-1:0][LLR_W-1:0] wdata;
+  } llr_lane_req_t;
+
+  typedef llr_lane_req_t [LLR_RAMS-1:0] llr_load_req_t;
   typedef llr_rsp_t [LLR_RAMS-1:0] llr_port_rsp_t;
 
   // unit state machines

@@ -9,6 +9,7 @@ module wfec_ratedm_grp
     // step control
     input logic i_clear,
     input logic i_stop,
+    input logic i_port_stop,
     input logic i_flush_buf,
 
     // next group from the trackers and the source
@@ -25,7 +26,7 @@ module wfec_ratedm_grp
     // combining buffers
     output logic          [LLR_RAMS-1:0] o_buf_valid,
     output logic          [LLR_RAMS-1:0] o_idle,
-    output llr_port_req_t                o_req,
+    output llr_load_req_t                o_req,
     input  llr_port_rsp_t                i_rsp,
     output logic                         o_parity_hit,
     output logic          [         1:0] o_parity_ram
@@ -34,6 +35,7 @@ module wfec_ratedm_grp
   localparam int unsigned KEY_W = 1 + 2 + WADDR_W;
 
   logic grp_valid_r, grp_valid_nxt;
+  logic grp_valid_kept;
   logic grp_fresh_r;
   logic [SLOTS-1:0] grp_en_r;
   logic [SLOTS-1:0][1:0] grp_ram_r;
@@ -48,14 +50,11 @@ module wfec_ratedm_grp
   // a group is held until every buffer has taken its slots
   assign grp_consumed = grp_valid_r && (&wcb_done);
   assign o_can_load   = !grp_valid_r || grp_consumed;
-  assign o_valid_next = grp_valid_nxt;
 
-  always_comb begin
-    grp_valid_nxt = grp_valid_r;
-    if (grp_consumed) grp_valid_nxt = 1'b0;
-    if (i_take) grp_valid_nxt = 1'b1;
-    if (i_stop) grp_valid_nxt = 1'b0;
-  end
+  // the next group state without the stop of this cycle, which decides over it anyway
+  assign grp_valid_kept = (grp_valid_r && !grp_consumed) || i_take;
+  assign grp_valid_nxt  = grp_valid_kept && !i_stop;
+  assign o_valid_next   = grp_valid_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -102,7 +101,7 @@ module wfec_ratedm_grp
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_clear     (i_clear),
-        .i_stop      (i_stop),
+        .i_stop      (i_port_stop),
         .i_grp_valid (grp_valid_r),
         .i_grp_fresh (grp_fresh_r),
         .i_sel       (wcb_sel[r]),
@@ -130,7 +129,8 @@ module wfec_ratedm_grp
 
 `ifndef SYNTHESIS
   wfec_ratedm_grp_take_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |=> grp_valid_r && grp_fresh_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take && !i_stop |=> grp_valid_r && grp_fresh_r);
 `endif
 
 endmodule

@@ -17,7 +17,7 @@ module wfec_ratedm_raw
     input  logic [AXI_DW-1:0] i_beat,
     output logic              o_beat_ready,
 
-    output llr_req_t o_req
+    output llr_lane_req_t o_req
 );
 
   localparam int unsigned LO_W = $clog2(WORD_ENTRIES);
@@ -64,9 +64,10 @@ module wfec_ratedm_raw
     end
   end
 
-  // one word of one lane per write, once enough bits are held
+  // One word of one lane per write, once enough bits are held. A stop ends the job, and the LLR
+  // buffer withdraws a write of its cycle: the stop comes late, and nothing held is read after it.
   assign need = (word_r == last_word_r) ? tail_r : CNT_W'(WORD_ENTRIES);
-  assign write = active_r && !i_stop && (count_r >= HOLD_W'(need));
+  assign write = active_r && (count_r >= HOLD_W'(need));
 
   assign o_beat_ready = active_r && (bits_left_r != '0) && (count_r <= HOLD_W'(AXI_DW));
   assign take = o_beat_ready && i_beat_valid;
@@ -87,7 +88,7 @@ module wfec_ratedm_raw
       end else begin
         word_nxt = '0;
         lane_nxt = lane_r + 2'd1;
-        done_nxt = (lane_r == last_lane_r);
+        done_nxt = (lane_r == last_lane_r) && !i_stop;
       end
     end
     count_nxt = kept;
@@ -137,9 +138,10 @@ module wfec_ratedm_raw
       o_req.en   = 1'b1;
       o_req.we   = 1'b1;
       o_req.addr = word_r;
+      o_req.lane = lane_r;
       for (int x = 0; x < WORD_ENTRIES; x++) begin
-        o_req.wmask[32'(lane_r)*WORD_ENTRIES+x] = CNT_W'(x) < need;
-        o_req.wdata[32'(lane_r)*WORD_ENTRIES+x] = LLR_W'(hold_r[x]);
+        o_req.wmask[x] = CNT_W'(x) < need;
+        o_req.wdata[x] = LLR_W'(hold_r[x]);
       end
     end
   end

@@ -5,7 +5,8 @@ module wfec_llr_buf_miter
     input logic          i_rst_n,
     input logic          i_port_half,
     input logic          i_exec_half,
-    input llr_port_req_t i_port_req,
+    input llr_load_req_t i_port_req,
+    input logic          i_port_cancel,
     input llr_port_req_t i_exec_req,
     input ram_group_e    i_inject_group
 );
@@ -23,6 +24,7 @@ module wfec_llr_buf_miter
       .i_port_half   (i_port_half),
       .i_exec_half   (i_exec_half),
       .i_port_req    (i_port_req),
+      .i_port_cancel (i_port_cancel),
       .o_port_rsp    (port_rsp_gold),
       .i_exec_req    (i_exec_req),
       .o_exec_rsp    (exec_rsp_gold),
@@ -36,6 +38,7 @@ module wfec_llr_buf_miter
       .i_port_half   (i_port_half),
       .i_exec_half   (i_exec_half),
       .i_port_req    (i_port_req),
+      .i_port_cancel (i_port_cancel),
       .o_port_rsp    (port_rsp_mutant),
       .i_exec_req    (i_exec_req),
       .o_exec_rsp    (exec_rsp_mutant),
@@ -76,9 +79,15 @@ module wfec_llr_buf_miter
       assume (!i_rst_n);
       assume (u_gold.exec_half_r == u_mutant.exec_half_r);
       assume (u_gold.port_half_r == u_mutant.port_half_r);
+      assume (u_gold.port_req_half_r == u_mutant.port_req_half_r);
+      assume (u_gold.port_en_r == u_mutant.port_en_r);
+      assume (u_gold.port_req_r == u_mutant.port_req_r);
     end else begin
       assert (u_gold.exec_half_r == u_mutant.exec_half_r);
       assert (u_gold.port_half_r == u_mutant.port_half_r);
+      assert (u_gold.port_req_half_r == u_mutant.port_req_half_r);
+      assert (u_gold.port_en_r == u_mutant.port_en_r);
+      assert (u_gold.port_req_r == u_mutant.port_req_r);
     end
   end
 

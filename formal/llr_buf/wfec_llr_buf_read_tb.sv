@@ -8,7 +8,8 @@ module wfec_llr_buf_read_tb
   logic rst_n = 1'b0;
   logic port_half;
   logic exec_half;
-  llr_port_req_t port_req;
+  llr_load_req_t port_req;
+  logic port_cancel;
   llr_port_req_t exec_req;
   llr_port_rsp_t port_rsp_text;
   llr_port_rsp_t exec_rsp_text;
@@ -19,6 +20,8 @@ module wfec_llr_buf_read_tb
   llr_port_rsp_t port_rsp_gold;
   llr_port_rsp_t exec_rsp_gold;
   logic inject_taken_gold;
+  logic port_half_q = 1'b0;
+  logic port_en_q = 1'b0;
   int errors = 0;
   int gold_differs = 0;
 
@@ -28,6 +31,7 @@ module wfec_llr_buf_read_tb
       .i_port_half   (port_half),
       .i_exec_half   (exec_half),
       .i_port_req    (port_req),
+      .i_port_cancel (port_cancel),
       .o_port_rsp    (port_rsp_text),
       .i_exec_req    (exec_req),
       .o_exec_rsp    (exec_rsp_text),
@@ -41,6 +45,7 @@ module wfec_llr_buf_read_tb
       .i_port_half   (port_half),
       .i_exec_half   (exec_half),
       .i_port_req    (port_req),
+      .i_port_cancel (port_cancel),
       .o_port_rsp    (port_rsp_read),
       .i_exec_req    (exec_req),
       .o_exec_rsp    (exec_rsp_read),
@@ -55,6 +60,7 @@ module wfec_llr_buf_read_tb
       .i_port_half   (port_half),
       .i_exec_half   (exec_half),
       .i_port_req    (port_req),
+      .i_port_cancel (port_cancel),
       .o_port_rsp    (port_rsp_gold),
       .i_exec_req    (exec_req),
       .o_exec_rsp    (exec_rsp_gold),
@@ -63,6 +69,21 @@ module wfec_llr_buf_read_tb
   );
 
   // random requests on both ports, halves changing at any cycle
+  function automatic llr_load_req_t random_load_req();
+    llr_load_req_t req;
+    for (int r = 0; r < LLR_RAMS; r++) begin
+      req[r].en = 1'($urandom);
+      req[r].we = 1'($urandom);
+      req[r].addr = WADDR_W'($urandom_range(0, LLR_WORDS - 1));
+      req[r].lane = 2'($urandom);
+      for (int e = 0; e < WORD_ENTRIES; e++) begin
+        req[r].wmask[e] = 1'($urandom);
+        req[r].wdata[e] = LLR_W'($urandom);
+      end
+    end
+    return req;
+  endfunction
+
   function automatic llr_port_req_t random_req();
     llr_port_req_t req;
     for (int r = 0; r < LLR_RAMS; r++) begin
@@ -81,6 +102,7 @@ module wfec_llr_buf_read_tb
     port_half = 1'b0;
     exec_half = 1'b1;
     port_req  = '0;
+    port_cancel = 1'b0;
     exec_req  = '0;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       #1 clk = 1'b1;
@@ -88,14 +110,18 @@ module wfec_llr_buf_read_tb
       rst_n = (cycle >= 2);
       port_half = 1'($urandom);
       exec_half = 1'($urandom);
-      port_req = random_req();
+      port_req = random_load_req();
+      port_cancel = ($urandom_range(0, 7) == 0);
       exec_req = random_req();
 
-      // one half a port while both are active, as the buffer asserts
-      if (port_half == exec_half && |{port_req[0].en, port_req[1].en, port_req[2].en} &&
+      // one half a port while both are active, as the buffer asserts; the load request reaches
+      // the RAMs a cycle after it is offered
+      if (port_half_q == exec_half && port_en_q &&
           |{exec_req[0].en, exec_req[1].en, exec_req[2].en}) begin
-        port_req = '0;
+        exec_req = '0;
       end
+      port_half_q = port_half;
+      port_en_q = |{port_req[0].en, port_req[1].en, port_req[2].en} && !port_cancel;
       #1;
       if (exec_rsp_text != exec_rsp_read || port_rsp_text != port_rsp_read ||
           inject_taken_text != inject_taken_read) begin

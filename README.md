@@ -103,7 +103,7 @@ timing closure or a routed result, and the known issues below say what is left.
 | Viterbi fixed point against exhaustive ML at FER 1e-2, K = 40, 4 passes, 8,000 frames a point | gap at most 0.2 dB | rate 1/2 (561, 753): 0.075 dB, rate 1/3 (557, 663, 711): 0.044 dB | `make accuracy` |
 | recovery after an error or abort, to the completion write | within 2,000 cycles | 106 cycles at most over the bus, parity, watchdog and abort cases | `make test` (`builtin_err_*`) |
 | K = 512 convolutional job, four passes, Execute step | within 8,804 cycles | 8,756 cycles | `make test` (Viterbi unit testbench) |
-| TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,025 cycles | `make test` (`enc_k6144_alone`) |
+| TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles (7,025 before the LLR buffer's load port register) | `make test` (`enc_k6144_alone`) |
 | line and branch coverage of `rtl/`, top-level suite, second seeds and unit testbenches | at least 90 % each | 99.7 % of lines, 98.7 % of branch arms, 142 of 142 functional points hit; the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
 | mutants, every unit | each killed, proved equivalent or waived (at most two waived) | 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived (m31 and m34 from a rerun of the `wfec_vit` rows, see the CI row) | `make mutants` |
 | CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 30 minutes in all | with four layout runs on the machine: lint, test and elab in 174 s, ram-map 73 s, coverage 277 s, mutants 1,269 s, formal 2,324 s beside them, 2,501 s in all. That run failed on the proofs of m31 and m34, whose miters lacked the output client's new parity input; with the miters fixed, `make mutants MUTANT_UNITS=wfec_vit` proved both and killed m33 and m35 | `.ci/run` |
@@ -137,17 +137,24 @@ is a known data corruption or hang.
   | `wfec_siso` | +2.40 ns | +0.42 ns | +0.36 ns, without the repair after global routing | detailed routing, 50 % of the first pass |
   | rest, `WFEC_KMAX` 2048 | -3.34 ns | -1.19 ns (TNS -74.5 ns) | not reached | global routing |
 
-  The miss of the rest is in `wfec_llr_buf`. Its worst path after placement
-  runs from a read register of one buffer half through the read parity check
+  The miss of the rest was in `wfec_llr_buf`. Its worst path after placement
+  ran from a read register of one buffer half through the read parity check
   and the write-data logic to the data input of a macro in the other half
   (38 cells, buffers included). The whole-engine placement of `make synth`
-  shows the same unit worst, from `port_half_r` to a macro input (-5.183 ns,
+  showed the same unit worst, from `port_half_r` to a macro input (-5.183 ns,
   26 logic levels), ahead of `wfec_ctrl` (-1.106 ns) and `wfec_ratedm`
   (-0.356 ns). That placement ran on the RTL before this release's Viterbi and
-  DMA changes, where `wfec_vit` still had -1.502 ns. A register stage between the LLR buffer's port select
-  and its macro inputs is the proposed fix; it has not been made, because the
-  load and write-back latencies it adds must be checked against the throughput
-  limits.
+  DMA changes, where `wfec_vit` still had -1.502 ns. The LLR buffer now
+  registers its load port request ahead of the half multiplexers, the rate
+  de-matcher's stop withdraws requests at that register, and the controller
+  decodes the `ABORT` write and APB reads in the setup phase
+  (`doc/architecture.rst`). `tc_throughput` is unchanged at 106,084 cycles.
+  Neither `make synth` nor `make pnr` has been run on this RTL; the changes
+  were judged on the units alone, synthesized with Yosys and placed roughly
+  with OpenROAD (global placement and buffering, no timing-driven steps), whose
+  slack is far below the flow's and serves only to compare versions. The rate
+  de-matcher's remaining worst path runs from its group register through the
+  combining buffers' merge logic and the group handshake to its counters.
 - The `wfec_siso` layout skips the flow's repair after global routing, because
   that repair stopped with OpenROAD's GRT-0183 fault in the incremental
   router.
@@ -178,8 +185,10 @@ is a known data corruption or hang.
 - The small flop queues carry no parity: the DMA's read route queue (4 x 7
   bits), write route and response queues (2 x 14, 2 x 2), the turbo output
   packer's queue (8 x 12), the rate de-matcher's chunk and combine queues
-  (4 x 52, 2 x 67) and the data in the prefetch queue of the RAM FIFO (4 x 67).
-  The DMA's load, HARQ read, output, HARQ write and completion buffers do.
+  (5 x 52, 2 x 67), the LLR buffer's load port register (3 x 68 bits, the
+  parity bits are formed behind it) and the data in the prefetch queue of the
+  RAM FIFO (4 x 67). The DMA's load, HARQ read, output, HARQ write and
+  completion buffers do.
 - A parity error in the HARQ write buffer and in the completion buffer has no
   top-level test. `ERR_INJECT` cannot arm the completion buffer, and the
   scenario generator refuses an injection on a HARQ job, because which of its
