@@ -320,6 +320,13 @@ UNIT_BINARIES = {
     'bash dv/unit/arp/run.sh': 'build/arp_unit/obj/Vtb_arp',
     'bash dv/unit/siso/run.sh': 'build/siso/obj/tb_wfec_siso',
     'bash dv/unit/vit/run.sh': 'build/vit/obj/tb_wfec_vit',
+    'bash dv/unit/dmd_front/run.sh': 'build/dmd_front/obj/tb_wfec_dmd_front',
+    'bash dv/unit/dmd_acq/run.sh': 'build/dmd_acq_unit/obj/Vtb_wfec_dmd_acq',
+    'bash dv/unit/dmd_trk/run.sh': 'build/dmd_trk/obj/Vtb_wfec_dmd_trk',
+    'bash dv/unit/dmd_car/run.sh': 'build/dmd_car/obj/sim',
+    'bash dv/unit/dmd_ctrl/run.sh': 'build/dmd_ctrl/obj/Vtb_wfec_dmd_ctrl',
+    'python3 dv/run_dmd_tests.py -j 2 dmd_one_burst dmd_eight_channels dmd_err_llr_bus '
+    'dmd_err_desc_bus dmd_full_ring': 'build/dmd_tb/obj/sim',
 }
 # what a mutant tree needs: the sources and the tests
 TREE_PARTS = ['rtl', 'dv']
