@@ -8,6 +8,14 @@ system memory and rings an APB doorbell. The engine fetches descriptors over its
 AXI4 master, runs each job and writes a 16-byte completion to a second ring, in
 ring order, with a level interrupt.
 
+A companion block, the return-link burst demodulator (`wfec_dmd_top`), is
+built beside the engine and can be used without it. It takes one beam's
+complex baseband samples with up to eight MF-TDMA carriers, finds each
+scheduled burst by its unique word, recovers its timing and carrier, and writes
+signed 6-bit LLRs, one per byte, in the format the engine reads. It has its own
+APB slave, AXI4 master, descriptor and report rings and interrupt, described
+under Demodulator below.
+
 ```
             APB                                       AXI4 master (64-bit)
              |                                                |
@@ -52,27 +60,68 @@ specified in `doc/interface.rst`. `doc/architecture.rst` describes the
 microarchitecture and `doc/design_review.rst` the review findings and the tests
 that cover them. Firmware includes `sw/wfec_regs.h`.
 
+## Demodulator
+
+```
+ samples (12-bit I/Q)        APB                          AXI4 master (64-bit)
+        |                     |                                   |
+        v             +-------+--------+  descriptors, reports  +-+------------+
+ +--------------+     | wfec_dmd_ctrl  |<---------------------->| wfec_dmd_dma |
+ | wfec_dmd_ddc |     +-------+--------+                        +-+------------+
+ | 8 lanes: NCO,|             | bursts, stop, gain                ^ LLR writes
+ | CIC, gain    |             v (to every unit)                   |
+ +------+-------+     +---------------+                   +-------+------+
+        v             | wfec_dmd_acq  |                   | wfec_dmd_    |
+ +--------------+     | UW search and |                   | demap        |
+ | wfec_dmd_mf  |  +->| estimates     |                   +-------+------+
+ +------+-------+  |  +-------+-------+                           ^ symbols
+        v          |          | result                            |
+ +--------------+  |  +-------+-------+                   +-------+------+
+ | wfec_dmd_sbuf|--+->| wfec_dmd_trk  |------------------>| wfec_dmd_car |
+ | 8 x 512      |     | timing loop   |     symbols       | carrier fit  |
+ +--------------+     +---------------+                   +--------------+
+```
+
+| feature | state in this build |
+|---|---|
+| eight channels: 32-bit NCO, mixer, four-stage CIC decimating by R (4 to 256), gain, load rule at `CH_ENABLE` | built, checked bit for bit against the model (`dv/unit/dmd_front`) |
+| shared 32-tap symmetric matched filter, four coefficient sets as registers, per-channel delay lines with parity | built, checked bit for bit |
+| per-channel sample buffers of 512 samples with held region, overrun and late detection | built, checked bit for bit |
+| UW search over the window in 16-symbol segments, CFAR detection, timing, frequency, phase, amplitude, noise and LLR gain estimates, earliest deadline first | built, checked bit for bit (`dv/unit/dmd_acq`, 324 cycles for a 64-symbol UW and W = 8) |
+| cubic interpolator and Gardner timing loop, one symbol every 8 cycles per channel | built, checked bit for bit (`dv/unit/dmd_trk`) |
+| feed-forward carrier recovery from UW and pilot blocks with three blocks of look-ahead, symbol store of 512 symbols per channel | built, checked bit for bit (`dv/unit/dmd_car`) |
+| QPSK LLRs with the measured or a fixed gain, 6-bit saturation, packing and LLR writes | built, checked bit for bit |
+| descriptor and report rings, prefetch, checks on arrival, immediate reports, watchdog, abort, channel disable, parity injection, fatal halt, interrupt, AXI4 master with two reads and two writes outstanding | built, checked by the top-level cases and `dv/unit/dmd_ctrl` |
+
+Its registers, descriptor and report layouts and every algorithm are specified
+in `doc/dmd_interface.rst`, its microarchitecture is in
+`doc/dmd_architecture.rst`, and firmware includes `sw/wfec_dmd_regs.h`. The
+top-level cases in `dv/tests/cases/dmd/` are built by `dv/model/dmd_case.py`
+from the bit-exact model, which checks every LLR byte and every report field,
+and run by `dv/run_dmd_tests.py` as part of `make test`.
+
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, `wfec.f` file list, lint waivers |
-| `dv/model/` | bit-exact Python reference model, scenario generator, accuracy runs |
-| `dv/tb/` | top-level testbench (APB tasks, AXI memory model, scoreboard, cover points) |
-| `dv/tests/cases/` | test cases written for this project |
+| `rtl/` | SystemVerilog RTL, file lists `wfec.f` (engine) and `wfec_dmd.f` (demodulator), lint waivers |
+| `dv/model/` | bit-exact Python reference models of both blocks, scenario generator and case builder, burst generator and floating-point receiver, accuracy runs and studies |
+| `dv/tb/` | engine top-level testbench (APB tasks, AXI memory model, scoreboard, cover points) |
+| `dv/dmd_tb/` | demodulator top-level testbench (command scripts, sample player), sharing the APB tasks and AXI memory model |
+| `dv/tests/cases/` | test cases written for this project, the demodulator's in `dmd/` |
 | `dv/unit/` | unit testbenches |
 | `dv/mutants/` | mutant table and runner (deliberate test bugs) |
 | `formal/` | SymbiYosys proofs, including the equivalence proofs of three mutants |
 | `syn/` | OpenROAD flow configuration, constraints, power grid and the gate-level check |
 | `doc/` | specification and design documents |
-| `sw/` | register header |
+| `sw/` | register headers `wfec_regs.h` and `wfec_dmd_regs.h` |
 
 ## Running
 
 ```
-make test       # model self-tests, top-level suite and unit testbenches (the CI test command)
-make lint       # Verilator -Wall and slang on rtl/wfec.f
-make elab       # Yosys: no latch, loop, undriven or multiply driven net
+make test       # model self-tests, both top-level suites and unit testbenches (the CI test command)
+make lint       # Verilator -Wall and slang on rtl/wfec.f and rtl/wfec_dmd.f
+make elab       # Yosys on both blocks: no latch, loop, undriven or multiply driven net
 make ram-map    # RAM wrappers and RAM FIFO against their model, flop and macro bodies
 make coverage   # line, branch and functional coverage over rtl/
 make formal     # SymbiYosys proofs
@@ -91,10 +140,12 @@ OpenROAD-flow-scripts with the IHP SG13G2 PDK and its SRAM macros.
 
 ## Measured results
 
-This is release 1.0. Every feature of the specification is built and tested at
-the top level, and `make synth`, `make pnr`, `make coverage`, `make formal` and
-`make mutants` have run with the results below. The layout did not reach
-timing closure or a routed result, and the known issues below say what is left.
+The engine is not yet a release. Every feature of its specification is built
+and tested at the top level, and `make coverage`, `make formal` and
+`make mutants` pass, but a release also needs a passing `make pnr`, and the
+layout holds it: no run has reached a routed result with the clock met at both
+corners. The best layout figures are in the table below and in the known
+issues.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -189,12 +240,13 @@ is a known data corruption or hang.
   parity bits are formed behind it) and the data in the prefetch queue of the
   RAM FIFO (4 x 67). The DMA's load, HARQ read, output, HARQ write and
   completion buffers do.
-- A parity error in the HARQ write buffer and in the completion buffer has no
-  top-level test. `ERR_INJECT` cannot arm the completion buffer, and the
-  scenario generator refuses an injection on a HARQ job, because which of its
-  write requests takes it depends on timing. A write-buffer injection is
-  always taken by the first beat of a request, so the case where earlier beats
-  are written is checked only in the model.
+- The scenario generator still refuses a parity injection on a HARQ job,
+  because which of its write requests takes it depends on timing. The HARQ
+  write buffer's parity is tested by `builtin_err_inject_hwr`, which arms
+  group 9 once the output request has ended and so reaches a word in the
+  middle of the write-back, and the completion buffer's by
+  `builtin_err_inject_cpl` (group 10, halt and restart). Both are followed by
+  jobs that decode bit-exactly.
 - Turbo jobs with E below Ncb have an error floor from rate matching. The
   circular buffer holds every systematic value ahead of the parity pairs, so
   with rv_start 0 the last steps of each constituent send no parity. At
