@@ -21,7 +21,7 @@ SYN_WORK = $(abspath $(BUILD))/syn
 SYN_RESULTS = $(SYN_WORK)/results/ihp-sg13g2/wfec/base
 SYN_REPORTS = $(SYN_WORK)/reports/ihp-sg13g2/wfec/base
 
-.PHONY: all lint elab test formal mutants mutants-draw ram-map synth pnr pnr-report gls model-test accuracy coverage clean
+.PHONY: all lint elab test formal mutants mutants-draw ram-map synth pnr pnr-report gls model-test accuracy accuracy-dmd coverage clean
 
 all: lint elab test
 
@@ -232,6 +232,9 @@ model-test:
 accuracy:
 	$(PYTHON) dv/model/accuracy_turbo.py
 	$(PYTHON) dv/model/accuracy_viterbi.py
+
+accuracy-dmd:
+	$(PYTHON) dv/model/accuracy_dmd.py all --jobs 4
 
 clean:
 	rm -rf $(BUILD)

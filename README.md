@@ -78,6 +78,7 @@ make coverage   # line, branch and functional coverage over rtl/
 make formal     # SymbiYosys proofs
 make mutants    # every unit's mutants (deliberate test bugs) against their tests or proofs
 make accuracy   # turbo and Viterbi accuracy against floating-point decoders
+make accuracy-dmd  # demodulator model accuracy beside the floating-point receiver (outside CI)
 make synth      # whole engine: synthesis, global placement and slow-corner timing (outside CI)
 make pnr        # layout per unit: wfec_vit, wfec_siso, the rest at KMAX 2048 (outside CI)
 make gls        # gate-level check of the make synth netlist (outside CI)
