@@ -478,7 +478,7 @@ def main():
     parser.add_argument('--bursts', type=int, default=BURSTS)
     parser.add_argument('--frames', type=int, default=FRAMES)
     parser.add_argument('--points', type=float, nargs='+',
-                        default=[-1.0, -0.9, -0.8, -0.7, -0.6, -0.5, -0.4, -0.3])
+                        default=[-0.9, -0.8, -0.7, -0.6, -0.5, -0.4, -0.3, -0.2])
     parser.add_argument('--ideal-points', type=float, nargs='+',
                         default=[-1.3, -1.2, -1.1, -1.0, -0.9, -0.8, -0.7, -0.6])
     parser.add_argument('--ideal-frames', type=int, default=FRAMES)
