@@ -342,13 +342,14 @@ def rate_line(name, errors, trials):
             f'(95 % upper {upper_bound(errors, trials):.2e})')
 
 
-def chunks(count, size=CHUNK):
-    return [(i, min(size, count - i * size)) for i in range(-(-count // size))]
+def chunks(count, size=CHUNK, skip=0):
+    first = skip // size
+    return [(first + i, min(size, count - i * size)) for i in range(-(-count // size))]
 
 
 def figure_detect(args):
     gain = channel_gain(DETECT_ESN0, DETECT_DATA, False, False)
-    tasks = [('detect', i, n, gain) for i, n in chunks(args.bursts)]
+    tasks = [('detect', i, n, gain) for i, n in chunks(args.bursts, skip=args.skip)]
     began = time.time()
     results = run_tasks(detect_chunk, tasks, args.jobs)
     bursts = total(results, 'bursts')
@@ -372,7 +373,7 @@ def figure_detect(args):
 
 def figure_slips(args):
     gain = channel_gain(SLIP_ESN0, N_DATA, True, False)
-    tasks = [('slips', i, n, gain) for i, n in chunks(args.bursts)]
+    tasks = [('slips', i, n, gain) for i, n in chunks(args.bursts, skip=args.skip)]
     began = time.time()
     results = run_tasks(slip_chunk, tasks, args.jobs)
     bursts = total(results, 'bursts')
@@ -476,6 +477,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('figure', choices=('detect', 'slips', 'coded', 'all'))
     parser.add_argument('--bursts', type=int, default=BURSTS)
+    parser.add_argument('--skip', type=int, default=0,
+                        help=f'bursts to leave out at the front, a multiple of {CHUNK}, so that '
+                        'a long count can be run in parts')
     parser.add_argument('--frames', type=int, default=FRAMES)
     parser.add_argument('--points', type=float, nargs='+',
                         default=[-0.9, -0.8, -0.7, -0.6, -0.5, -0.4, -0.3, -0.2])
@@ -485,6 +489,8 @@ def main():
     parser.add_argument('--no-neighbours', dest='neighbours', action='store_false')
     parser.add_argument('--jobs', type=int, default=4)
     args = parser.parse_args()
+    if args.skip % CHUNK:
+        parser.error(f'--skip must be a multiple of {CHUNK}')
 
     ok = True
     for name, function in (('detect', figure_detect), ('slips', figure_slips),
