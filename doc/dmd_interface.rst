@@ -1001,18 +1001,18 @@ arctangent table is ``ATAN[i] = round(atan(2^-i) * 2^20 / (2 pi))`` for
 ``i = 0 .. 15`` (``ATAN[0]`` = 131072). Both modes use
 ``dx = y >> i`` and ``dy = x >> i`` of the values before the iteration.
 
-============  ==============================  =================================
-mode          start                           iteration i, direction
-============  ==============================  =================================
-vectoring     ``(x, y, z) = (vx, vy, 0)``,    ``y >= 0``: ``x + dx``, ``y - dy``,
-              or ``(-vx, -vy, 2^19)`` when     ``z + ATAN[i]``; otherwise
-              ``vx < 0``                      ``x - dx``, ``y + dy``,
-                                              ``z - ATAN[i]``
-rotation      ``(x, y, z) = (vx, 0, za)``,    ``z >= 0``: ``x - dx``, ``y + dy``,
-              or ``(-vx, 0, za - 2^19)`` when ``z - ATAN[i]``; otherwise
-              ``za >= 2^18`` or               ``x + dx``, ``y - dy``,
-              ``za < -2^18``                  ``z + ATAN[i]``
-============  ==============================  =================================
+============  ==================================  =====================================
+mode          start                               iteration i, direction
+============  ==================================  =====================================
+vectoring     ``(x, y, z) = (vx, vy, 0)``,        ``y >= 0``: ``x + dx``, ``y - dy``,
+              or ``(-vx, -vy, 2^19)`` when        ``z + ATAN[i]``; otherwise
+              ``vx < 0``                          ``x - dx``, ``y + dy``,
+                                                  ``z - ATAN[i]``
+rotation      ``(x, y, z) = (vx, 0, za)``,        ``z >= 0``: ``x - dx``, ``y + dy``,
+              or ``(-vx, 0, za - 2^19)`` when     ``z - ATAN[i]``; otherwise
+              ``za >= 2^18`` or                   ``x + dx``, ``y - dy``,
+              ``za < -2^18``                      ``z + ATAN[i]``
+============  ==================================  =====================================
 
 A vector goes into vectoring mode after a block shift that keeps both parts
 below 2^16 in magnitude: ``h = max(0, nbits(max(|vx|, |vy|)) - 16)`` and the
