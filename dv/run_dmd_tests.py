@@ -89,10 +89,13 @@ def run_case(binary, path):
         errors = [line for line in done.stdout.splitlines() if 'ERROR' in line]
         return name, False, (errors[:1] or lines or ['no RESULT line'])[0][:200]
     problems = dmd_case.compare(expected, out)
+    figures = out / 'figures.txt'
+    notes = ''.join(f'\n  {line}' for line in figures.read_text().splitlines()) \
+        if figures.exists() else ''
     if problems:
         (out / 'compare.log').write_text('\n'.join(problems) + '\n')
-        return name, False, f'{len(problems)} mismatches, first: {problems[0][:160]}'
-    return name, True, lines[0]
+        return name, False, f'{len(problems)} mismatches, first: {problems[0][:160]}{notes}'
+    return name, True, lines[0] + notes
 
 
 def main():

@@ -163,9 +163,11 @@ module wfec_dmd_tb_top;
     end
   end
 
-  // write log: every accepted write burst with its response cycle
+  // bus log: write responses, read bursts and script writes, each with its cycle
   int log_file = 0;
   logic [31:0] aw_queue[$];
+  logic [31:0] ar_queue[$];
+  logic [1:0] read_resp = 2'b00;
   always @(posedge clk) begin
     if (rst_n && awvalid && awready) aw_queue.push_back(awaddr);
     if (rst_n && bvalid && bready && log_file != 0) begin
@@ -173,6 +175,25 @@ module wfec_dmd_tb_top;
       else $fdisplay(log_file, "b %0d %h %0d", cycle, aw_queue.pop_front(), bresp);
     end
     if (!rst_n) aw_queue.delete();
+  end
+
+  // reads complete in order on one id, so the address queue gives each burst's address
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready) ar_queue.push_back(araddr);
+    if (rst_n && rvalid && rready) begin
+      if (!rlast) read_resp <= read_resp | rresp;
+      else begin
+        read_resp <= 2'b00;
+        if (ar_queue.size() == 0) fail("read data without a read address");
+        else if (log_file != 0)
+          $fdisplay(log_file, "r %0d %h %0d", cycle, ar_queue.pop_front(), read_resp | rresp);
+        else void'(ar_queue.pop_front());
+      end
+    end
+    if (!rst_n) begin
+      ar_queue.delete();
+      read_resp <= 2'b00;
+    end
   end
 
   task automatic stop_player();
@@ -285,7 +306,12 @@ module wfec_dmd_tb_top;
       end
       case (words[0])
         "reset": reset_block(int'(values[0]));
-        "write": apb.write_ok(12'(values[0]), 32'(values[1]));
+        "write": begin
+          // logged before the access, so a figure counted from it can only grow
+          if (log_file != 0)
+            $fdisplay(log_file, "w %0d %h %h", cycle, 12'(values[0]), 32'(values[1]));
+          apb.write_ok(12'(values[0]), 32'(values[1]));
+        end
         "write_refused": apb.write_refused(12'(values[0]), 32'(values[1]), "script");
         "read": apb.expect_reg(12'(values[0]), 32'(values[1]), "script read", 32'(values[2]));
         "word": u_mem.write_word(values[0], 32'(values[1]));
@@ -310,6 +336,7 @@ module wfec_dmd_tb_top;
             player_start = cycle;
             player_lines = 0;
             player_busy  = 1'b1;
+            if (log_file != 0) $fdisplay(log_file, "s %0d", player_start);
           end
         end
         "log": begin

@@ -16,7 +16,7 @@ for _entry in sys.path:
         wfec_dmd_model.__path__.append(_folder)
 
 from wfec_dmd_model import block, car, channel, demap, descriptor, float_rx, frontend  # noqa: E402
-from wfec_dmd_model import mfilter, regs, report, trk  # noqa: E402
+from wfec_dmd_model import mfilter, regs, report, sbuf, trk  # noqa: E402
 
 MASK32 = 0xFFFF_FFFF
 FILL = 0xA5
@@ -115,6 +115,15 @@ def _nominal_time(enable, r, nominal):
     return descriptor.sample0_time(enable, r) + 2 * r * nominal
 
 
+def _last_sample(enable, r, b):
+    """Input sample that ends the burst's last symbol, from the generator's symbol period."""
+    uw_len, n, pl, pp = _burst_layout(b)
+    symbols = trk.symbol_count(uw_len, n, pl, pp)
+    period = 4 * r / (1 + b.get('ppm', 0.0) * 1e-6)
+    start = _truth_start(enable, r, b['symbol'], b.get('timing', 0.0))
+    return math.floor(start + period * (symbols - 0.5))
+
+
 def _end_time(enable, r, b):
     uw_len, n, pl, pp = _burst_layout(b)
     symbols = trk.symbol_count(uw_len, n, pl, pp)
@@ -131,6 +140,7 @@ def _place(case):
         enable = case.intervals(b['ch'])[index][0] if index is not None else 0
         b['enable_time'] = enable
         b['data_end'] = _end_time(enable, c['r'], b) if 'symbol' in b else 0
+        b['last_sample'] = _last_sample(enable, c['r'], b) if 'symbol' in b else None
         ends.append(b['data_end'])
     last_event = max([number(e.get('at', 0)) for e in case.events]
                      + [number(case.spec.get('reset_at', 0))])
@@ -356,7 +366,7 @@ def _predict(case, b):
     zero = report.Report(index=b['pointer'] % case.ring_size, channel=b['ch'])
     expect = {'name': b['name'], 'pointer': b['pointer'], 'channel': b['ch'],
               'ring_at': ring_time, 'data_end': b['data_end'], 'any': [], 'llr': None,
-              'halted': bool(b.get('halted'))}
+              'halted': bool(b.get('halted')), 'r': c['r'], 'last_sample': b['last_sample']}
 
     # descriptor read faults, whose channel field may be unreliable and is not compared
     fault = b.get('desc_fault')
@@ -402,6 +412,10 @@ def _predict(case, b):
 
     # acquisition, tracking and carrier
     buffer = case.buffer[(b['ch'], b['interval'])]
+    armed_after = 4 * -(-sbuf.signed32(converted.span_start) // 4) - 1
+    closed_after = 4 * (sbuf.signed32(converted.span_end) // 4) + 3
+    expect['arm_time'] = buffer['start'] + sbuf.formed_after(max(armed_after, 0), c['r'])
+    expect['close_time'] = buffer['start'] + sbuf.formed_after(closed_after, c['r'])
     settings = block.Settings(uw_words=regs_uw_words(case), threshold=case.threshold,
                               loop_gain=regs.loop_gain_value(case.kp, case.ki))
     result, track, carrier = block.run_burst(settings, (buffer['i'], buffer['q']), d,
@@ -679,6 +693,9 @@ def _build_phase(spec, out_dir, prefix, first, last):
                               'error_ranges': [], 'lines': len(lines)}
 
     script.add('wait_samples')
+    if spec.get('check_time'):
+        script.add('read', regs.TIME_LO, case.length, MASK32)
+        script.add('read', regs.TIME_HI, 0, 0xFFFF)
     for line in case.spec.get('final', []):
         script.lines.append(line)
     total = spec.get('reports', sum(1 for b in case.bursts if not b.get('halted')))
@@ -713,6 +730,9 @@ def _build_phase(spec, out_dir, prefix, first, last):
         'error_ranges': [list(b['error_range']) for b in case.bursts if 'error_range' in b],
         'gains': {str(ch): number(c['gain']) for ch, c in case.channels.items()},
         'ring_lines': {str(t): starts.get(t, 0) for t in timed},
+        'gaps': {str(t): g for t, g in gaps.items()},
+        'desc_base': case.desc_base, 'watchdog': case.wdog,
+        'latency': spec.get('latency'), 'recovery': spec.get('recovery'),
     }
     return script.lines, expected
 
@@ -722,6 +742,9 @@ def build(spec, out_dir):
     out_dir.mkdir(parents=True, exist_ok=True)
     if 'random' in spec:
         spec = random_spec(spec['random'])
+        (out_dir / 'case.json').write_text(json.dumps(spec, indent=1))
+    elif 'throughput' in spec:
+        spec = throughput_spec(spec['throughput'])
         (out_dir / 'case.json').write_text(json.dumps(spec, indent=1))
     phases = spec.get('phases', [spec])
     lines = []
@@ -907,20 +930,218 @@ def compare(expected, out_dir):
                                 f'burst {old["name"]}')
 
     # writes only inside the permitted ranges, error responses only where configured
-    log = out_dir / 'b.log'
-    if not log.exists():
+    log = read_log(out_dir / 'b.log')
+    if log is None:
         problems.append('no write log')
     else:
-        for line in log.read_text().splitlines():
-            _, cycle, address, resp = line.split()
-            address = int(address, 16)
+        for cycle, address, resp in log['b']:
             if not any(low <= address < high for low, high in expected['allowed']):
                 problems.append(f'write at {address:08x} in cycle {cycle} '
                                 'outside the permitted ranges')
             in_error = any(low <= address < high for low, high in expected['error_ranges'])
-            if int(resp) != 0 and not in_error:
+            if resp != 0 and not in_error:
                 problems.append(f'write at {address:08x} answered {resp} outside an error range')
+
+    figures = out_dir / 'figures.txt'
+    if figures.exists():
+        figures.unlink()
+    if expected.get('latency') or expected.get('recovery'):
+        lines = _figures(expected, matched, log or {'b': [], 'r': [], 'w': [], 's': []},
+                         problems)
+        figures.write_text(''.join(line + '\n' for line in lines))
     return problems
+
+
+def read_log(path):
+    """Bus log lines by kind: b (write response), r (read burst), w (script write), s (samples)."""
+    path = Path(path)
+    if not path.exists():
+        return None
+    log = {'b': [], 'r': [], 'w': [], 's': []}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] in ('b', 'r'):
+            log[words[0]].append((int(words[1]), int(words[2], 16), int(words[3])))
+        elif words[0] == 'w':
+            log['w'].append((int(words[1]), int(words[2], 16), int(words[3], 16)))
+        elif words[0] == 's':
+            log['s'].append(int(words[1]))
+    return log
+
+
+def _line_of(expected, time):
+    """Sample file line of an input sample time, counting the invalid gaps before it."""
+    return time + sum(g for t, g in expected['gaps'].items() if int(t) <= time)
+
+
+def _figures(expected, matched, log, problems):
+    """Latency and recovery figures in cycles, with a problem for each figure over its limit."""
+    lines = []
+    if not log['s']:
+        problems.append('figures: the log has no start of the sample player')
+        return lines
+
+    # The start is the cycle of the samples command, and the design takes sample t at
+    # least one cycle after start + t, so every figure counted from a sample is on the
+    # long side.
+    start = log['s'][-1]
+    size = 1 << expected['ring_log2']
+    low = expected['rpt_base']
+    reports = [c for c, a, r in log['b'] if low <= a < low + 32 * size and r == 0]
+
+    def report_cycle(e):
+        pointer = matched.get(e['name'], (None, None))[0]
+        if pointer is None or pointer >= len(reports):
+            problems.append(f'figures: burst {e["name"]} has no report write in the log')
+            return None
+        return reports[pointer]
+
+    def sample_cycle(time):
+        return start + _line_of(expected, time)
+
+    latency = expected.get('latency')
+    if latency:
+        worst = None
+        measured = 0
+        for e in expected['bursts']:
+            if e['halted'] or e['last_sample'] is None:
+                continue
+            got = report_cycle(e)
+            if got is None:
+                continue
+            measured += 1
+            limit = latency['symbols'] * 4 * e['r'] + latency['cycles']
+            value = got - sample_cycle(e['last_sample'])
+            if value > limit:
+                problems.append(f'latency: burst {e["name"]} reported {value} cycles after its '
+                                f'last symbol, limit {limit}')
+            if worst is None or value - limit > worst[0] - worst[1]:
+                worst = (value, limit, e['name'])
+        if worst is None:
+            problems.append('latency: no burst measured')
+        else:
+            lines.append(f'latency worst {worst[0]} cycles (burst {worst[2]}), limit {worst[1]}, '
+                         f'{measured} bursts')
+
+    recovery = expected.get('recovery')
+    if recovery:
+        worst = None
+        for e in expected['bursts']:
+            cause = _cause(expected, e, log, sample_cycle, problems)
+            if cause is None:
+                continue
+            if isinstance(cause, str):
+                lines.append(f'recovery of burst {e["name"]} ({e["kind"]}) not measured: {cause}')
+                continue
+            got = report_cycle(e)
+            if got is None:
+                continue
+            cycle, bound = cause
+            value = got - cycle
+            if value > recovery['limit']:
+                problems.append(f'recovery: burst {e["name"]} ({e["kind"]}) reported {value} '
+                                f'cycles after its cause, limit {recovery["limit"]}')
+            if worst is None or value > worst[0]:
+                worst = (value, e['name'], e['kind'], bound)
+        if worst is not None:
+            text = 'at most ' if worst[3] else ''
+            lines.append(f'recovery worst {text}{worst[0]} cycles (burst {worst[1]}, {worst[2]}), '
+                         f'limit {recovery["limit"]}')
+    return lines
+
+
+def _cause(expected, e, log, sample_cycle, problems):
+    """Cycle of a burst's error and whether it is a lower bound, a reason it cannot be seen,
+    or None for a burst without an error."""
+    kind = e['kind']
+    size = 1 << expected['ring_log2']
+    index = e['pointer'] % size
+    if e['halted']:
+        return 'the block halts and writes no report for it'
+    if kind in ('desc_bus', 'desc_parity', 'illegal'):
+        address = expected['desc_base'] + 32 * index
+        reads = [c for c, a, _ in log['r'] if a == address]
+        if len(reads) <= e['pointer'] // size:
+            problems.append(f'recovery: no read of the descriptor of burst {e["name"]}')
+            return None
+        return reads[e['pointer'] // size], False
+    if kind in ('abort_early', 'abort_running'):
+        writes = [c for c, a, d in log['w'] if a == regs.ABORT and d == index]
+        if writes:
+            return writes[0], False
+        if kind == 'abort_running':
+            return 'the stop comes from a channel disable'
+        problems.append(f'recovery: no ABORT write for burst {e["name"]}')
+        return None
+    if kind in ('llr_bus', 'llr_parity'):
+        plan = e['llr']
+        address = plan['out'] + 8 * plan['requests'][plan['fail']][0]
+        responses = [c for c, a, r in log['b']
+                     if a == address and (r != 0 or kind == 'llr_parity')]
+        if not responses:
+            problems.append(f'recovery: no response of the failed request of burst {e["name"]}')
+            return None
+        return responses[0], False
+
+    # Causes inside the block are bounded by the sample that first allows them, so the
+    # figure is an upper bound.
+    if kind == 'acq_parity':
+        return sample_cycle(e['close_time']), True
+    if kind == 'watchdog':
+        return sample_cycle(e['arm_time']) + expected['watchdog'], True
+    if kind == 'overrun':
+        return 'the sample buffer overrun is not seen at the ports'
+    return None
+
+
+def throughput_spec(options):
+    """Back-to-back bursts on channels of one R with every input sample valid."""
+    rng = np.random.default_rng(options['seed'])
+    count, r = options['channels'], options['r']
+    low, high = options.get('n', [64, 2048])
+    guard = options.get('guard', 4)
+    tail = options.get('tail', 4000)
+    last = options['cycles'] - tail
+    channels = [{'ch': ch, 'r': r, 'freq': -0.5 + (ch + 0.5) / count, 'cset': 0}
+                for ch in range(count)]
+    bursts = []
+    out = 0x0010_0000
+    for c in channels:
+        symbol = int(rng.integers(40, 120))
+
+        # channels 0 and 1 start with the shortest and the longest burst
+        first = {0: low, 1: high}.get(c['ch'])
+        while True:
+            pl = int(rng.choice([0, 8]))
+            n = first or int(rng.integers(low, high + 1))
+            first = None
+            burst = {'ch': c['ch'], 'symbol': symbol, 'w': options.get('w', 8),
+                     'uw': int(rng.integers(0, 4)), 'uw_len': 64,
+                     'n': n, 'pl': pl, 'pp': 120 if pl else 0,
+                     'esn0': 10.0, 'phase': float(rng.uniform(0, 6.28)),
+                     'freq': float(rng.uniform(-0.01, 0.01)),
+                     'timing': float(rng.uniform(-1, 1)), 'ppm': float(rng.uniform(-100, 100))}
+
+            # the last burst of a channel is cut to end inside the run
+            while burst['n'] > low and _end_time(0, r, burst) > last:
+                burst['n'] -= 1
+            if _end_time(0, r, burst) > last:
+                break
+            burst['out'] = out
+            bursts.append(burst)
+            symbols = trk.symbol_count(64, burst['n'], pl, burst['pp'])
+            symbol += 2 * (symbols + guard)
+            out += 128 * -(-(2 * burst['n'] + 16) // 128)
+    bursts.sort(key=lambda b: (b['symbol'], b['ch']))
+    log2 = options.get('ring_log2', 7)
+    if len(bursts) > 1 << log2:
+        raise ValueError(f'{len(bursts)} bursts do not fit a ring of {1 << log2}')
+    return {'seed': options['seed'], 'channels': channels, 'bursts': bursts,
+            'coef_sets': [{'rolloff': 0.25, 'droop_r': r}], 'ring': {'log2': log2},
+            'axi': {'rd': 20, 'wr': 20}, 'tail': tail, 'check_time': True,
+            'latency': options.get('latency')}
 
 
 def _may_end(e):

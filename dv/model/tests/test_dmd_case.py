@@ -37,7 +37,13 @@ def fake_outputs(expected, out_dir, order=None):
     out_dir = Path(out_dir)
     size = 1 << expected['ring_log2']
     order = order or report_order(expected)
-    log = []
+
+    # every cause and report in cycle 1 after a player start at 0, so every figure is met
+    log = ['s 0']
+    for e in sorted(expected['bursts'], key=lambda e: e['pointer']):
+        log.append(f'r 1 {expected["desc_base"] + 32 * (e["pointer"] % size):08x} 0')
+        if e['kind'] in ('abort_early', 'abort_running'):
+            log.append(f'w 1 03c {e["pointer"] % size:08x}')
     llr_bytes = {}
     for e in expected['bursts']:
         plan = e['llr']
@@ -181,6 +187,49 @@ def test_prefix_beyond_a_stop_is_found(built):
     assert any('requests 0 to' in p for p in problems), problems
 
 
+def report_lines(expected, out):
+    """Indices of the report write lines of the fake log, in report order."""
+    size = 1 << expected['ring_log2']
+    lines = (out / 'b.log').read_text().splitlines()
+    low = expected['rpt_base']
+    return lines, [i for i, line in enumerate(lines) if line.startswith('b ')
+                   and low <= int(line.split()[2], 16) < low + 32 * size]
+
+
+def test_late_report_is_found(built):
+    expected, out = built['dmd_throughput_r4']
+    order = report_order(expected)
+    fake_outputs(expected, out, order)
+    lines, reports = report_lines(expected, out)
+    e = order[5]
+    late = e['last_sample'] + 16 * 4 * e['r'] + 8000 + 1
+    lines[reports[5]] = lines[reports[5]].replace('b 1 ', f'b {late} ', 1)
+    (out / 'b.log').write_text('\n'.join(lines) + '\n')
+    problems = dmd_case.compare(expected, out)
+    assert any(p.startswith('latency: burst ') for p in problems), problems
+
+
+def test_slow_recovery_is_found(built):
+    expected, out = built['dmd_err_desc_bus']
+    order = report_order(expected)
+    fake_outputs(expected, out, order)
+    lines, reports = report_lines(expected, out)
+    first = next(i for i, e in enumerate(order) if e['kind'] == 'desc_bus')
+    lines[reports[first]] = lines[reports[first]].replace('b 1 ', 'b 2002 ', 1)
+    (out / 'b.log').write_text('\n'.join(lines) + '\n')
+    problems = dmd_case.compare(expected, out)
+    assert any(p.startswith('recovery: burst ') for p in problems), problems
+
+
+def test_figures_without_the_player_start_fail(built):
+    expected, out = built['dmd_err_llr_bus']
+    fake_outputs(expected, out)
+    lines = (out / 'b.log').read_text().splitlines()
+    (out / 'b.log').write_text('\n'.join(line for line in lines if line[0] != 's') + '\n')
+    problems = dmd_case.compare(expected, out)
+    assert any('start of the sample player' in p for p in problems), problems
+
+
 def plain(spec):
     """A one-phase case without events, faults or forced outcomes, rung at time 0."""
     if 'phases' in spec or spec.get('events'):
@@ -205,6 +254,8 @@ def test_case_agrees_with_the_burst_level_run(name):
     spec = json.loads((CASES / f'{name}.json').read_text())
     if 'random' in spec:
         spec = dmd_case.random_spec(spec['random'])
+    if 'throughput' in spec:
+        spec = dmd_case.throughput_spec(spec['throughput'])
     case = dmd_case.Case(spec)
     dmd_case._place(case)
     dmd_case._generate(case)
