@@ -162,7 +162,7 @@ trials of the detector and the carrier loop.
      - Acquisition serves the waiting burst with the earliest deadline. The
        history bound is shown for every mix of R that the load rule accepts,
        with the stall allowance per R.
-     - ``dmd_edf``, ``dv/unit/dmd_acq`` (service order),
+     - ``dmd_history_mix``, ``dv/unit/dmd_acq`` (service order),
        ``dv/unit/dmd_front`` (the mix of the case),
        ``dv/model/dmd_study_history.py``
    * - D2
