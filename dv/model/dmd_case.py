@@ -1138,6 +1138,9 @@ def throughput_spec(options):
     log2 = options.get('ring_log2', 7)
     if len(bursts) > 1 << log2:
         raise ValueError(f'{len(bursts)} bursts do not fit a ring of {1 << log2}')
+
+    # the tail fills the stream up to exactly the given number of samples
+    tail = options['cycles'] - max(_end_time(0, r, b) for b in bursts)
     return {'seed': options['seed'], 'channels': channels, 'bursts': bursts,
             'coef_sets': [{'rolloff': 0.25, 'droop_r': r}], 'ring': {'log2': log2},
             'axi': {'rd': 20, 'wr': 20}, 'tail': tail, 'check_time': True,
