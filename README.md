@@ -163,6 +163,20 @@ issues.
 | layout per unit, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not completed, see known issues. Worst setup slack after placement, clock-tree synthesis and global routing: `wfec_vit` +1.52, +1.48 ns; `wfec_siso` +2.40, +0.42, +0.36 ns; the rest at `WFEC_KMAX` 2048 -3.34, -1.19 ns | `make pnr` |
 | gate-level check of the release RTL's `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset | `make gls` |
 
+The demodulator's figures, against the targets of its plan:
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| every burst of the top-level cases against the bit-exact model, every LLR byte and report field | bit exact | 28 of 28 cases pass | `make test` (`dv/run_dmd_tests.py`) |
+| eight channels at R = 8 and four at R = 4, every input cycle valid, back-to-back bursts (4-symbol guards, 64-symbol UWs, 64 to 2,048 data symbols), AXI latency 20, 200,000 cycles | no overrun, no late burst, no lost sample, bit exact | met: 41 and 47 bursts bit exact, no late burst or overrun, `TIME_LO` 200,000 | `make test` (`dmd_throughput_r8`, `dmd_throughput_r4`) |
+| report latency from the input sample that ends the last data symbol, every burst of both throughput cases | 16 symbol periods plus 8,000 cycles | 1,043 cycles at R = 8, 1,181 cycles at R = 4 (worst) | `make test` (same cases) |
+| history at the mix of the design review (one channel at R = 4, seven at R = 28, windows closing together) | no overrun | met, 24 bursts bit exact; the bound for every mix is in Sample buffer of `doc/dmd_interface.rst` | `make test` (`dmd_history_mix`) |
+| acquisition of a 64-symbol UW with W = 8 | at most 384 cycles | 324 cycles (328 with read backpressure) | `make test` (`dv/unit/dmd_acq`) |
+| recovery after a bus error, parity error, illegal parameters or abort, to the report | within 2,000 cycles | 31 cycles at most; the watchdog at most 58; not measurable at the ports for an overrun and for the report buffer's parity (a halt) | `make test` (`dmd_err_*`, `dmd_abort_illegal`) |
+| UW detection, 64-symbol UW, W = 8, Es/N0 -1 dB, impairments of the plan, 10,000 bursts and 10,000 noise windows | at most 1e-3 missed and 1e-3 false, starts within half a symbol | 6 missed (6.0e-4), 3 false (3.0e-4), worst start 0.239 symbol; floating point 4 and 6 | `make accuracy-dmd` |
+| carrier slips, 2,487 data symbols, pilot blocks of 8 every 120, Es/N0 -0.43 dB, 10,000 bursts | at most 1e-3 of bursts | 3 (3.0e-4), rms phase error 6.3 degrees; floating point 3 | `make accuracy-dmd` |
+| coded loss into the turbo model, K = 1658, rate 1/3, 8 iterations, 1,000 frames a point, against ideal LLRs at FER 1e-2 | at most 0.5 dB, and at most 0.2 dB more with both neighbours 10 dB stronger at 1.4 Rs | 0.246 dB; with neighbours -0.038 dB more (within the spread of the two crossings); floating point 0.230 dB and +0.049 dB | `make accuracy-dmd` |
+
 The turbo accuracy run quantizes channel LLRs as round(clip(4 x 2y/sigma^2,
 -31, 31)). The same scaling feeds every test case. The accuracy figures were
 measured before this release and the decoders of the model have not changed
