@@ -325,9 +325,10 @@ UNIT_BINARIES = {
     'bash dv/unit/dmd_trk/run.sh': 'build/dmd_trk/obj/Vtb_wfec_dmd_trk',
     'bash dv/unit/dmd_car/run.sh': 'build/dmd_car/obj/sim',
     'bash dv/unit/dmd_ctrl/run.sh': 'build/dmd_ctrl/obj/Vtb_wfec_dmd_ctrl',
-    'python3 dv/run_dmd_tests.py -j 2 dmd_one_burst dmd_eight_channels dmd_err_llr_bus '
-    'dmd_err_desc_bus dmd_full_ring': 'build/dmd_tb/obj/sim',
 }
+# the demodulator's top-level cases, by name
+DMD_SUITE = 'python3 dv/run_dmd_tests.py'
+DMD_SUITE_BINARY = 'build/dmd_tb/obj/sim'
 # what a mutant tree needs: the sources and the tests
 TREE_PARTS = ['rtl', 'dv']
 # a top-level status that kills; TIMEOUT is wall-clock time and never kills
@@ -385,7 +386,7 @@ class Runner:
         return data['tests'], None
 
     def unit(self, tree, test, tag):
-        binary = UNIT_BINARIES.get(test)
+        binary = DMD_SUITE_BINARY if test.startswith(DMD_SUITE) else UNIT_BINARIES.get(test)
         if binary is None:
             sys.exit(f'{test}: no known binary, so a build error cannot be told from a kill')
         code = timed(['bash', '-c', test], tree, self.timeout, self.build / f'{tag}.log')
