@@ -31,6 +31,7 @@ lint:
 	slang -q -Wextra -Werror -f rtl/lint/slang.f -f $(FILELIST) --top $(TOP)
 	verilator --lint-only -Wall $(wildcard rtl/lint/*.vlt) -f $(DMD_FILELIST) --top-module $(DMD_TOP)
 	slang -q -Wextra -Werror -f rtl/lint/slang.f -f $(DMD_FILELIST) --top $(DMD_TOP)
+	$(PYTHON) scripts/gen_dmd_tables.py --check
 
 # read_slang ties an undriven net to x, so a whole or partial x assignment marks one
 elab:
