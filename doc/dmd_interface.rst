@@ -1548,12 +1548,13 @@ Errors and stop
 ``err`` on ``car_sym`` is set when the symbol arrived with ``err``, when its
 store word was read with a parity error, or when any UW or pilot symbol that
 state ``m(g)`` was built from arrived with ``err``. The symbol store is a
-512-word RAM per channel (``GRP_SSTORE``). An armed injection is taken by the
+RAM of 512 words per channel, one RAM for all channels (``GRP_SSTORE``). An armed injection is taken by the
 next store write.
 
 ``stop[ch]`` ends the channel's burst at once. Stored symbols of the channel,
 symbols already read for derotation but not yet sent, and a symbol arriving in
-the same cycle are dropped, and the fit state is cleared. No ``car_sym`` of the
+the same cycle are dropped, and the fit state is not used again, because the
+channel's next burst builds its own. No ``car_sym`` of the
 channel is valid in the cycle of the stop. The channel's next symbol starts a
 new burst.
 
@@ -1604,9 +1605,8 @@ A request is offered on ``dmap_req`` once all of its words are in the output
 buffer. Its beats follow on ``dmap_beat`` in address order, and the beats of
 one request are all sent before those of the next. Beats can be offered before
 their request has been accepted, so the DMA takes them in request order. Requests of one channel are
-offered in address order. Requests of different channels are offered in the
-order in which their last words were completed, and the model treats that
-order as free.
+offered in address order. The order among requests of different channels is
+not specified.
 
 The output buffer holds 32 words per channel (``GRP_OUT``), two requests of 16
 beats. A word stays in it until its beat has been read. ``demap_space`` is low
@@ -1834,8 +1834,8 @@ every later beat of the same request go out with ``WSTRB`` zero, including the
 beats of bursts issued afterwards, and the request ends as it would have
 without the error. Its response is returned with the parity flag, which ends
 the burst with status 2 and detail 2, and the request adds nothing to
-``llr_bytes``. If the same request also receives an error response, the
-parity error is reported.
+``llr_bytes``. If the same request also receives an error response, the bus
+error is reported, by the ranking under Accesses that meet.
 
 Accesses that meet
 ------------------
