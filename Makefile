@@ -21,7 +21,7 @@ SYN_WORK = $(abspath $(BUILD))/syn
 SYN_RESULTS = $(SYN_WORK)/results/ihp-sg13g2/wfec/base
 SYN_REPORTS = $(SYN_WORK)/reports/ihp-sg13g2/wfec/base
 
-.PHONY: all lint elab test formal mutants mutants-draw ram-map synth pnr pnr-report gls model-test accuracy coverage clean
+.PHONY: all lint elab test formal mutants mutants-draw ram-map synth synth-dmd pnr pnr-report gls model-test accuracy coverage clean
 
 all: lint elab test
 
@@ -167,6 +167,25 @@ synth: ram-map
 	  RUN_LOG_NAME_STEM=sta_place > /dev/null
 	$(PYTHON) scripts/synth_report.py $(SYN_REPORTS)/synth_stat.txt \
 	  $(SYN_LOGS)/sta_synth.log $(SYN_LOGS)/sta_place.log
+
+# the demodulator, the same steps: the whole block, or one unit alone with DMD_UNIT=acq and so on
+DMD_UNIT ?=
+DMD_DESIGN = wfec_dmd$(if $(DMD_UNIT),_$(DMD_UNIT))
+ORFS_DMD = $(ORFS) WFEC_PNR=$(patsubst wfec_%,%,$(DMD_DESIGN))
+DMD_RESULTS = $(SYN_WORK)/results/ihp-sg13g2/$(DMD_DESIGN)/base
+DMD_REPORTS = $(SYN_WORK)/reports/ihp-sg13g2/$(DMD_DESIGN)/base
+DMD_LOGS = $(SYN_WORK)/logs/ihp-sg13g2/$(DMD_DESIGN)/base
+
+synth-dmd: ram-map
+	mkdir -p $(SYN_WORK)
+	$(ORFS_DMD) $(DMD_RESULTS)/1_synth.odb
+	export WFEC_STA_STAGE=synth && $(ORFS_DMD) run RUN_SCRIPT=$(abspath syn/sta.tcl) \
+	  RUN_LOG_NAME_STEM=sta_synth > /dev/null
+	$(ORFS_DMD) $(DMD_RESULTS)/3_4_place_resized.odb
+	export WFEC_STA_STAGE=place && $(ORFS_DMD) run RUN_SCRIPT=$(abspath syn/sta.tcl) \
+	  RUN_LOG_NAME_STEM=sta_place > /dev/null
+	$(PYTHON) scripts/synth_report.py --target synth-dmd $(DMD_REPORTS)/synth_stat.txt \
+	  $(DMD_LOGS)/sta_synth.log $(DMD_LOGS)/sta_place.log
 
 # layout runs, one after the other: each unit of PNR_UNITS alone (rest is the engine without
 # wfec_vit and wfec_siso, at a reduced KMAX set in syn/config.mk)

@@ -1,9 +1,16 @@
 #!/usr/bin/env python3
+import argparse
 import re
 import sys
 from pathlib import Path
 
-stat_path, synth_path, place_path = (Path(arg) for arg in sys.argv[1:4])
+parser = argparse.ArgumentParser()
+parser.add_argument('--target', default='synth', help='make target that ran the flow')
+parser.add_argument('stat', type=Path, help="yosys cell statistics (synth_stat.txt)")
+parser.add_argument('synth', type=Path, help='sta.tcl log of the synthesized netlist')
+parser.add_argument('place', type=Path, help='sta.tcl log after global placement')
+args = parser.parse_args()
+stat_path, synth_path, place_path = args.stat, args.synth, args.place
 failed = False
 
 
@@ -84,9 +91,9 @@ def timing(path, titles, stage):
 
 
 synth = timing(synth_path, ('setup, all paths', 'setup, data paths'),
-               'synthesized netlist (make synth)')
+               f'synthesized netlist (make {args.target})')
 place = timing(place_path, ('setup, all paths',),
-               'after global placement and repair_design, 3_4_place_resized (make synth)')
+               f'after global placement and repair_design, 3_4_place_resized (make {args.target})')
 
 # cells and area per module, as yosys reports them after hierarchical synthesis
 stat = stat_path.read_text() if stat_path.exists() else ''

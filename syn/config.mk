@@ -1,12 +1,19 @@
 # WFEC_PNR selects the design: empty for the whole engine (synthesis only), vit or siso for one
-# unit alone, rest for the engine at a reduced KMAX.
+# unit alone, rest for the engine at a reduced KMAX, dmd for the whole demodulator and dmd_<unit>
+# for one demodulator unit alone (for example dmd_acq).
 WFEC_PNR ?=
 
 export PLATFORM = ihp-sg13g2
 
 WFEC_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
-export VERILOG_FILES = $(addprefix $(WFEC_ROOT)/,$(shell grep -v -e '^ *//' -e '^ *\#' -e '^ *$$' $(WFEC_ROOT)/rtl/wfec.f))
+ifneq ($(filter dmd dmd_%,$(WFEC_PNR)),)
+WFEC_FILELIST = $(WFEC_ROOT)/rtl/wfec_dmd.f
+else
+WFEC_FILELIST = $(WFEC_ROOT)/rtl/wfec.f
+endif
+
+export VERILOG_FILES = $(addprefix $(WFEC_ROOT)/,$(shell grep -v -e '^ *//' -e '^ *\#' -e '^ *$$' $(WFEC_FILELIST)))
 export VERILOG_DEFINES = -DWFEC_SRAM_MACROS
 export SDC_FILE = $(WFEC_ROOT)/syn/constraint.sdc
 
@@ -16,13 +23,11 @@ export SYNTH_ARGS = -noabc
 ifeq ($(WFEC_PNR),)
 export DESIGN_NAME = wfec_top
 export DESIGN_NICKNAME = wfec
-
-# Each top-level instance keeps its own module, under the name slang gives it, so that area can be
-# reported per instance. Everything below an instance is flattened into it.
-WFEC_INSTANCES = $(shell sed -nE 's/^ *(wfec_[a-z0-9_]+) +(u_[a-z0-9_]+)( .*|)$$/\1 \2/p' $(WFEC_ROOT)/rtl/wfec_top.sv)
-export SYNTH_HIERARCHICAL = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
-export SYNTH_KEEP_MODULES = $(join $(addsuffix $$wfec_top.,$(filter wfec_%,$(WFEC_INSTANCES))),$(filter u_%,$(WFEC_INSTANCES)))
+WFEC_KEEP_INSTANCES = 1
+else ifeq ($(WFEC_PNR),dmd)
+export DESIGN_NAME = wfec_dmd_top
+export DESIGN_NICKNAME = wfec_dmd
+WFEC_KEEP_INSTANCES = 1
 else ifeq ($(WFEC_PNR),rest_synth)
 # The engine without the Viterbi and MAP units, which are laid out alone. They stay black boxes
 # here and syn/cut.tcl turns their pins into ports of the rest.
@@ -37,6 +42,15 @@ export SYNTH_NETLIST_FILES = $(WORK_HOME)/results/$(PLATFORM)/wfec_rest_synth/ba
 else
 export DESIGN_NAME = wfec_$(WFEC_PNR)
 export DESIGN_NICKNAME = wfec_$(WFEC_PNR)
+endif
+
+# Each top-level instance keeps its own module, under the name slang gives it, so that area can be
+# reported per instance. Everything below an instance is flattened into it.
+ifeq ($(WFEC_KEEP_INSTANCES),1)
+WFEC_INSTANCES = $(shell sed -nE 's/^ *(wfec_[a-z0-9_]+) +(u_[a-z0-9_]+)( .*|)$$/\1 \2/p' $(WFEC_ROOT)/rtl/$(DESIGN_NAME).sv)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+export SYNTH_KEEP_MODULES = $(join $(addsuffix $$$(DESIGN_NAME).,$(filter wfec_%,$(WFEC_INSTANCES))),$(filter u_%,$(WFEC_INSTANCES)))
 endif
 
 # The repair after global routing stops wfec_siso with GRT-0183 (heap underflow during 3D maze
