@@ -79,6 +79,7 @@ make formal     # SymbiYosys proofs
 make mutants    # every unit's mutants (deliberate test bugs) against their tests or proofs
 make accuracy   # turbo and Viterbi accuracy against floating-point decoders
 make synth      # whole engine: synthesis, global placement and slow-corner timing (outside CI)
+make synth-dmd  # the same for the demodulator, or one of its units with DMD_UNIT (outside CI)
 make pnr        # layout per unit: wfec_vit, wfec_siso, the rest at KMAX 2048 (outside CI)
 make gls        # gate-level check of the make synth netlist (outside CI)
 ```

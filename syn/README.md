@@ -11,6 +11,8 @@ configuration (`config.mk`) and one constraint file (`constraint.sdc`). The make
 | `siso` | `wfec_siso` | `wfec_siso` | `make pnr`, MAP processors alone |
 | `rest_synth` | `wfec_top` | `wfec_rest_synth` | synthesis of the rest, `wfec_vit` and `wfec_siso` black boxes |
 | `rest` | `wfec_top` | `wfec_rest` | `make pnr`, layout of the rest from the cut netlist |
+| `dmd` | `wfec_dmd_top` | `wfec_dmd` | `make synth-dmd`, whole demodulator, one module per top-level instance |
+| `dmd_<unit>` | `wfec_dmd_<unit>` | `wfec_dmd_<unit>` | `make synth-dmd DMD_UNIT=<unit>`, one demodulator unit alone |
 
 The rest is built at `WFEC_KMAX` = 2048 instead of 6144, which gives 512 symbol positions
 per lane (MMAX) and 64 LLR words. The LLR buffer (64 words of 224 bits) and the extrinsic RAM
@@ -58,6 +60,12 @@ missing.
 `make synth` prints cells, flops, macros and area per top-level instance, the worst setup slack
 at the slow corner of the synthesized netlist and after global placement with the flow's design
 repair (`3_4_place_resized`), and every net with over 500 loads.
+
+`make synth-dmd` runs the same steps and prints the same report for the demodulator, which is
+built from `rtl/wfec_dmd.f` with the engine's platform, SRAM macros, constraints, corners and hold
+margin. With `DMD_UNIT` set (for example `make synth-dmd DMD_UNIT=acq`) it builds that unit
+alone, flattened, so the report has one row for the unit, and the endpoint counts and worst slacks
+are given per submodule instance. Both targets take `NUM_CORES`.
 
 `make gls` flattens the netlist of `make synth` with the cells' Liberty functions and runs the
 top-level tests `tc_k40` and `cc_k40` on it in Verilator with the PDK's SRAM models. The error
