@@ -5,6 +5,12 @@ rtl/wfec_ram_sp.sv
 rtl/wfec_ram_2p.sv
 rtl/wfec_fifo.sv
 rtl/wfec_fifo_ram.sv
+rtl/wfec_dmd_ddc_sine.sv
+rtl/wfec_dmd_ddc_load.sv
+rtl/wfec_dmd_ddc_lane.sv
+rtl/wfec_dmd_ddc.sv
+rtl/wfec_dmd_mf.sv
+rtl/wfec_dmd_sbuf.sv
 rtl/wfec_dmd_acq_cordic.sv
 rtl/wfec_dmd_acq_sched.sv
 rtl/wfec_dmd_acq_corr.sv
