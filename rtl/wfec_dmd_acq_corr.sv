@@ -157,17 +157,18 @@ module wfec_dmd_acq_corr
   end
 
   // running powers over the last L pairs
-  dmd_iq_t [1:0] oldest;
+  // The oldest pair is registered before its power is taken, because the select on length and
+  // the squares do not fit one cycle. Shifts that drop a pair are at least four cycles apart.
+  dmd_iq_t [1:0] oldest_r;
   logic [1:0][ACQ_SPOW_W-1:0] oldest_power_r;
   power_t even_power_r, even_power_nxt;
   power_t odd_power_r, odd_power_nxt;
 
-  assign oldest[0] = even_r[length-1];
-  assign oldest[1] = odd_r[length-1];
-
   always_ff @(posedge i_clk) begin
-    oldest_power_r[0] <= sample_power(oldest[0]);
-    oldest_power_r[1] <= sample_power(oldest[1]);
+    oldest_r[0] <= even_r[length-1];
+    oldest_r[1] <= odd_r[length-1];
+    oldest_power_r[0] <= sample_power(oldest_r[0]);
+    oldest_power_r[1] <= sample_power(oldest_r[1]);
   end
 
   always_comb begin
@@ -470,8 +471,15 @@ module wfec_dmd_acq_corr
   assign o_segs = best_segs_r;
 
 `ifndef SYNTHESIS
-  // a dropping shift reads the oldest power registered in the cycle before
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shift && full |-> !$past(shift));
+  // a dropping shift reads the oldest power, two stages behind the delay lines
+  logic [1:0] shift_past_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) shift_past_r <= '0;
+    else shift_past_r <= {shift_past_r[0], shift};
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shift && full |-> shift_past_r == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> c_k_r <= last_k);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    iss_valid_r |-> i_groups >= 2 && 32'(i_groups) <= ACQ_SEGS);
