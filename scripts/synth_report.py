@@ -69,7 +69,7 @@ def timing(path, titles, stage):
             r'^(\S+) \(.*?\)\s+-?[\d.]+\s+-?[\d.]+\s+(-?[\d.]+) \((?:MET|VIOLATED)\)',
             section(text, 'endpoints') or '', re.M):
         match = re.match(r'(u_[a-z0-9_]+)[./]', pin)
-        instance = match.group(1) if match else 'ports'
+        instance = match.group(1) if match else 'top' if '/' in pin else 'ports'
         count, failing, low = worst.get(instance, (0, 0, float('inf')))
         worst[instance] = (count + 1, failing + (float(slack) < 0), min(low, float(slack)))
     if not worst:
@@ -135,7 +135,7 @@ total = re.search(r'^\s*Chip area for top module .*?:\s*([\d.]+)', stat, re.M)
 cells = re.search(r'=== design hierarchy ===.*?^\s*(\d+)\s+[\d.E+-]+\s+cells$', stat, re.M | re.S)
 if total and cells:
     print(f'{"total":12} {int(cells.group(1)):9d} {"":8} {"":7} {float(total.group(1)):13.1f}')
-else:
+elif len(modules) > 1:
     print('total area missing')
     failed = True
 sys.exit(1 if failed else 0)
