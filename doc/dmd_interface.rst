@@ -259,11 +259,12 @@ with ``o_pslverr``, no effect and ``IRQ_STATUS[3]`` set, when the sum of the
 the write. A refused write changes no channel, including those it would have
 disabled.
 
-A channel whose bit rises restarts its front end and sample buffer as stated
-in Time base and sample index. The controller records ``E_c``, the time of the
-first sample that the channel receives, which is the time base value in the
-cycle after the write. A channel whose bit falls ends every burst of the
-channel as described in Errors, abort and watchdog.
+A channel's bit changes at the clock edge that ends the access phase of the
+write, so it rises or falls in the next cycle. A channel whose bit rises
+restarts its front end and sample buffer, and the controller records its
+enable time ``E_c``, both as stated in Time base and sample index. A channel
+whose bit falls ends every burst of the channel as described in Errors, abort
+and watchdog.
 
 ``CH_R``, ``CH_GAIN`` and ``CH_CSET`` of an enabled channel cannot be written.
 A write to them while the channel is enabled, or a ``CH_R`` value outside 4 to
@@ -321,10 +322,13 @@ reserved when gain_fixed is 0.
 Checks
 ~~~~~~
 
-A descriptor is checked when it becomes the oldest fetched descriptor that has
-not been dispatched. Every check is evaluated. A descriptor that fails ends
-with status 3 (illegal parameters) and ``detail`` set to the lowest failing
-check number. It makes no bus transfer and takes no channel slot.
+A descriptor is checked in the cycle in which the last beat of its read
+arrives, against ``CH_ENABLE`` and the written flags of the UW slots in that
+cycle. Every check is evaluated. A descriptor that fails ends with status 3
+(illegal parameters) and ``detail`` set to the lowest failing check number.
+It is reported at once, whatever waits for dispatch ahead of it, makes no bus
+transfer and takes no channel slot. A descriptor whose read ended in an error
+response or a parity error is not checked.
 
 ===  ==========================================================================
 no.  failed when
@@ -342,16 +346,21 @@ no.  failed when
 Start time and nominal position
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A descriptor that passes is converted before dispatch. Its channel has
-decimation ``R`` and sample 0 of the channel (at 2 samples per symbol) has
-time ``T0_c``, which Time base and sample index derives from ``E_c``. Sample
-``n`` of the channel then has time ``T0_c + 2 * R * n``. With ``now`` the time
-base value during the conversion, and all quantities exact integers:
+A descriptor that passes is converted once every older descriptor in the
+dispatch queue (Burst flow and report order) has been dispatched or reported.
+Its channel has decimation ``R`` and sample 0 of the channel (at 2 samples per
+symbol) has time ``T0_c``, which Time base and sample index derives from
+``E_c``. Sample ``n`` of the channel then has time ``T0_c + 2 * R * n``. With
+``now`` the time base value in the cycle in which the conversion starts, and
+all quantities exact integers:
 
 * ``S = now + d``, where ``d`` is ``(start - now) mod 2**32`` read as a
   signed 32-bit value, so ``start`` must lie within ``2**31`` samples of the
-  time at which the descriptor is checked.
-* ``x = S - T0_c``.
+  time at which the descriptor is converted.
+* ``x = (S - T0_c) mod 2**48``, read as a signed 48-bit value. This is the
+  exact difference when sample 0 lies before time 0 (a channel enabled less
+  than ``floor(31 * R / 2) + 2`` samples after reset) and across a wrap of
+  the time base.
 * ``nominal = floor((x + R) / (2 * R))``, the sample nearest to ``S`` with
   halves rounded up, or late when ``x + R`` is negative.
 * ``window = nominal - 2 * W``, the earliest candidate.
@@ -363,7 +372,10 @@ base value during the conversion, and all quantities exact integers:
 * ``deadline = (T0_c + 2 * R * (window + 512 - span)) mod 2**32``.
 
 ``SPAN_LEAD`` is 2 and ``SPAN_LAG`` is 2 (package constants). A descriptor
-found late here ends with status 7 without dispatch and without traffic.
+found late here ends with status 7 without dispatch and without traffic, and
+is reported at once. Because the conversion is made in ring order, a
+descriptor behind one that waits for its channel's slot is found late only
+when that one has been dispatched or reported.
 ``nominal``, ``span_start`` and ``span_end`` are passed on modulo ``2**32``
 in ``dmd_burst_t``. The division is done iteratively, one quotient bit a
 cycle, and the conversion takes at most 64 cycles.
@@ -405,13 +417,25 @@ the ``RPT_TAIL`` value at which the report is written, so it is 1 on the first
 pass after ``RING_SIZE`` is written and toggles on each wrap. Firmware clears
 the report ring before it initializes the rings.
 
-Words 1 to 5 and 7 are filled from the acquisition result if the burst's
-``acq_done`` arrived before it ended, and are zero otherwise. ``gain`` is the
-fixed gain with gain_fixed 1 and the measured gain otherwise. ``rate`` is
-filled only for status 0. ``llr_bytes`` is the sum, over the burst's LLR write
-requests that completed with OKAY responses and no parity error, of the bytes
-that the request carried (8 per beat less the padding of the last word). With
-status 0 it is ``2 * N``.
+Words 1 to 5, except ``rate``, and word 7 are filled when the burst's
+``acq_done`` arrived, which it does for every burst that was not stopped
+before its acquisition result. They are zero for a burst stopped earlier and
+for one that never ran. Words 1 to 5 then hold ``metric``, ``thr_prod``,
+``offset``, ``freq``, ``phase``, ``amp`` and ``esn0`` of ``acq_result``
+unchanged. ``gain`` is the value that ``llr_gain[c]`` takes from that
+``acq_done``, the fixed gain with gain_fixed 1 and ``acq_result.gain``
+otherwise. ``rate`` is filled only for status 0. ``llr_bytes`` is the sum,
+over the burst's LLR write requests that completed with OKAY responses and no
+parity error, of the bytes that the request carried (8 per beat less the
+padding of the last word). With status 0 it is ``2 * N``.
+
+A burst that ends at its acquisition result writes no LLRs, so ``rate`` and
+``llr_bytes`` are zero. With no UW (status 6), words 1 and 2 hold the metric
+and threshold product of the best candidate, words 3 to 5 are zero because
+the result carries zeros there, and ``gain`` is the fixed gain with
+gain_fixed 1 and zero otherwise. With a parity error in acquisition (status
+2, detail 1), words 1 to 5 hold the result as delivered, whether or not
+``found`` is set, and ``gain`` follows the same rule.
 
 A descriptor read that ends in an error response or a parity error gives the
 slot a report with ``index`` from the ring index and ``channel`` from word 0
@@ -425,8 +449,9 @@ The time base counts the valid samples at the sample port (Registers). The
 time of a sample is the counter value before it is counted. A channel takes
 every valid sample in or after the first cycle in which its ``ch_enable`` bit
 is high, until the bit falls. ``E_c``, the time of the channel's first sample,
-is therefore the time base value in the cycle in which the bit rises, whether
-or not that cycle carries a sample. The channel's input samples are numbered
+is therefore the time base value in the cycle in which the bit rises, which
+is the cycle after the access phase of the ``CH_ENABLE`` write, whether or
+not that cycle carries a sample. The channel's input samples are numbered
 ``m = 0, 1, 2, ...`` from ``E_c`` on, counting valid samples only.
 
 The front end turns input samples into filter inputs at 4 samples per symbol
@@ -1310,24 +1335,297 @@ an active burst ignores ``stop[c]``, and the pending slot is kept.
 Carrier recovery
 ----------------
 
+``wfec_dmd_car`` removes the carrier phase from the timing-corrected symbols of
+each channel. The estimate is feed-forward from the known symbols of the burst
+(the UW and the pilot blocks), so no decision-directed loop is involved. Each
+channel has its own symbol store for the data symbols, its own correlators and
+its own fit state. One CORDIC and one fit datapath are shared by all channels.
+
+Notation
+~~~~~~~~
+
+All quantities are integers. ``x >> k`` is an arithmetic right shift, which is
+``floor(x / 2**k)``. ``rnd(x, k) = (x + 2**(k-1)) >> k`` rounds half up.
+``wrap(x, n) = ((x + 2**(n-1)) mod 2**n) - 2**(n-1)`` maps ``x`` into
+[-2**(n-1), 2**(n-1)). Angles are fractions of a turn: a value in turn units of
+``2**-n`` wraps modulo ``2**n``.
+
+Burst layout
+~~~~~~~~~~~~
+
+The burst parameters are read from ``active[ch]`` when the first symbol of a
+burst arrives on ``trk_sym``. Symbols of a burst are numbered ``t = 0, 1, ...``
+in arrival order. The burst starts with the UW of ``uw_len`` symbols (32, 48 or
+64, slot ``uw_idx``). Data follows in groups of ``Pp`` symbols. When ``Pl`` is
+at least 1, a pilot block of ``Pl`` symbols follows every group after which
+more data follows, so the burst never ends with a pilot block. Pilot symbol
+``k`` of every block is UW symbol ``k`` of the burst's slot. With ``Pl = 0``
+there are no pilots and ``Pp`` is ignored.
+
+=========================  ====================================================
+figure                     value
+=========================  ====================================================
+pilot blocks ``J``         ``ceil(ndata / Pp) - 1`` when ``Pl >= 1``, else 0
+block spacing ``S``        ``Pp + Pl``
+first symbol of block j    ``p(j) = uw_len + j * Pp + (j - 1) * Pl``, j = 1 to J
+doubled centre of block j  ``C(j) = 2 * p(j) + Pl - 1``
+doubled centre of the UW   ``C(0) = uw_len - 1``
+data group g               the data symbols between block g and block g + 1
+                           (group 0 follows the UW, group J ends the burst),
+                           g = 0 to J
+look-ahead ``L``           3 if ``4 * Pp <= 512``, else 2 if ``3 * Pp <= 512``,
+                           else 1 if ``2 * Pp <= 512``, else 0
+=========================  ====================================================
+
+The known symbol for UW symbol ``k`` is taken from ``i_uw_table``, in which bit
+``2 * (slot * UW_MAX + k) + b`` is bit ``b`` of symbol ``k``. The symbol is
+((1 - 2 b0) + j (1 - 2 b1)) / sqrt(2), as in the modulation.
+
+Correlation
+~~~~~~~~~~~
+
+For a known symbol with bits (b0, b1), let ``a = 1 - 2 b0`` and
+``c = 1 - 2 b1``. The received symbol (``zi``, ``zq``, 16 bits each) adds
+
+* ``a * zi + c * zq`` to the real part,
+* ``a * zq - c * zi`` to the imaginary part
+
+of the sum of its phase point. Each UW segment of 16 symbols (UW symbols
+``16 u`` to ``16 u + 15``, ``u = 0`` to ``U - 1`` with ``U = uw_len / 16``) and
+each pilot block is one phase point. Sums are exact in 22 bits.
+
+CORDIC
+~~~~~~
+
+The angle of a phase point with sum (``x``, ``y``), both in [-2**21, 2**21), is
+``cordic(x, y)`` in turn units of ``2**-16``:
+
+1. If ``x < 0``, set ``x, y = -x, -y`` and ``a = 32768``, else ``a = 0``.
+2. For ``i = 0`` to 13: if ``y >= 0``, set ``x, y, a = x + (y >> i),
+   y - (x >> i), a + A(i)``, else ``x, y, a = x - (y >> i), y + (x >> i),
+   a - A(i)``. The updates of one step use the values from before the step.
+3. The result is ``a mod 2**16``.
+
+``A(i) = round(2**16 * atan(2**-i) / (2 pi))``, so A(0) to A(13) are 8192,
+4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1. ``x`` and ``y`` stay
+within 25 bits.
+
+UW estimate
+~~~~~~~~~~~
+
+The U segment angles ``s(u)`` are unwrapped against each other:
+``d(0) = 0``, ``d(u) = d(u-1) + wrap(s(u) - s(u-1), 16)``. With
+``Sd = d(0) + ... + d(U-1)`` and ``N = sum of w(u) * d(u)``:
+
+=====  ==============  ======  =======
+U      w(0) to w(U-1)  R(U)    K(U)
+=====  ==============  ======  =======
+2      -1, 1           32768   65536
+3      -1, 0, 1        21845   32768
+4      -3, -1, 1, 3    16384   6554
+=====  ==============  ======  =======
+
+* UW phase, at doubled position ``C(0)``, turn units of ``2**-20``:
+  ``th_uw = ((s(0) << 4) + rnd(Sd * R(U), 12)) mod 2**20``.
+* UW frequency, turn units of ``2**-28`` per symbol (26 bits signed):
+  ``w_uw = rnd(N * K(U), 8)``.
+
+``R(U) = round(2**16 / U)`` and ``K(U) = round(2**20 / D(U))`` with D = 16, 32
+and 160 are the mean and least-squares slope of segment phases spaced 16
+symbols apart.
+
+Pilot fit
+~~~~~~~~~
+
+Bursts with ``J >= 1`` refine the UW estimate with every pilot block. The fit
+state is a phase ``th`` (turn units of ``2**-20``, modulo ``2**20``) at the
+centre of the newest point and a frequency ``wb`` (turn units of ``2**-20`` per
+block spacing, 32 bits signed). It is started from the UW:
+
+* ``th = (th_uw + rnd(w_uw * (uw_len - Pl), 9)) mod 2**20``, which is the UW
+  line at doubled position ``C(1) - 2 S``, one spacing ahead of block 1,
+* ``wb = rnd(w_uw * S, 8)``.
+
+Let ``m0 = min(max(L, 1), J)``. When ``m0 >= 2``, the frequency is refined
+before any block is fitted. With ``B(j)`` the complex sum of block j,
+``P = sum over j = 2 .. m0 of B(j) * conj(B(j-1))`` (both parts within 46 bits
+signed). ``P`` is shifted right arithmetically by the smallest ``k >= 0`` that
+brings both parts into [-2**21, 2**21), and ``aP = cordic(Pr >> k, Pi >> k)``.
+Then ``wb = wb + wrap((aP << 4) - (wb mod 2**20), 20)``, which keeps the whole
+turns of the UW frequency and takes the fraction from the pilots.
+
+Block j (1 to J) with angle ``s(j) = cordic(B(j))`` then updates the state:
+
+1. ``n = min(j + 1, 32)``
+2. ``pr = (th + wb) mod 2**20``
+3. ``e = wrap((s(j) << 4) - pr, 20)``
+4. ``th = (pr + rnd(AL(n) * e, 15)) mod 2**20``
+5. ``wb = wb + rnd(BE(n) * e, 15)``
+
+with ``AL(n) = floor((2**17 * (2n - 1) + n (n + 1)) / (2 n (n + 1)))`` and
+``BE(n) = floor((6 * 2**16 + n (n + 1)) / (2 n (n + 1)))``, which are
+``2**15 * 2 (2n - 1) / (n (n + 1))`` and ``2**15 * 6 / (n (n + 1))`` rounded
+half up. Up to 32 points this is the least-squares line through the UW point
+and the blocks, with equal weights. Blocks 1 to ``m0`` are fitted when block
+``m0`` has arrived, later blocks when they arrive. The state after block j is
+state j. Its per-symbol frequency is ``w(j) = rnd(wb * rS, 16)`` in turn units
+of ``2**-28``, with ``rS = floor((2**25 + S) / (2 S))``, and its position is
+``C(j)``. State 0 is the UW line: phase ``th_uw``, frequency ``w_uw``,
+position ``C(0)``.
+
+Derotation
+~~~~~~~~~~
+
+Data group g is derotated with state ``m(g) = min(g + L, J)``. A burst without
+pilots (or with ``J = 0``) is derotated from state 0. For the data symbol at
+position ``t`` with state (``th``, ``w``, ``C``):
+
+1. Phase in turn units of ``2**-28``:
+   ``ph = (((th << 9) + w * (2 t - C)) >> 1) mod 2**28``
+2. Table index: ``k = rnd(ph, 18) mod 1024``
+3. ``co = round(2**14 * cos(2 pi k / 1024))``, ``si = round(2**14 * sin(2 pi k
+   / 1024))``
+4. ``i = sat16(rnd(zi * co + zq * si, 14))``,
+   ``q = sat16(rnd(zq * co - zi * si, 14))``, where ``sat16`` limits to
+   [-32768, 32767]
+
+Rounding in step 3 is to the nearest integer (no value of the table lies
+halfway).
+
+Release and order
+~~~~~~~~~~~~~~~~~
+
+A data symbol of group g is released for derotation once state ``m(g)`` is
+computed. Symbols of one channel leave on ``car_sym`` in burst order, data
+symbols only, with ``last`` set on the burst's last data symbol. The order
+between channels is free.
+
+UW and pilot symbols are not stored. ``car_space[ch]`` is high when the
+channel's store holds fewer than 512 data symbols or the channel's next symbol
+is a UW or pilot symbol, so the pilot block that completes a look-ahead is
+always taken. It is low from the burst's last symbol until its last data symbol
+has been read from the store, so the next burst of the channel never meets the
+tail of the previous one. It is also low on every channel while the queue of
+phase points waiting for the fit holds more than five points. Between bursts
+it stays low until no symbol or phase point of the previous burst, finished or
+stopped, is left in the unit. With ``L`` chosen
+as above, ``(L + 1) * Pp <= 512`` and a burst never waits for space that only
+its own release could free.
+
+The unit keeps ``w(j)`` modulo ``2**29``. Because ``2 t - C`` is an integer,
+this leaves every phase ``ph`` unchanged.
+
+Throughput
+~~~~~~~~~~
+
+The derotator reads one stored symbol a cycle. The fit takes 16 cycles for a
+UW segment and 22 for a pilot block after block ``m0``. The burst's last UW
+segment takes up to 47 cycles and block ``m0`` up to 74. With a phase point
+every 16 or 17 symbols on all eight channels and no stall downstream, the unit
+takes 0.74 symbols a cycle, three times the real-time rate of 0.25.
+
+Errors and stop
+~~~~~~~~~~~~~~~
+
+``err`` on ``car_sym`` is set when the symbol arrived with ``err``, when its
+store word was read with a parity error, or when any UW or pilot symbol that
+state ``m(g)`` was built from arrived with ``err``. The symbol store is a
+512-word RAM per channel (``GRP_SSTORE``). An armed injection is taken by the
+next store write.
+
+``stop[ch]`` ends the channel's burst at once. Stored symbols of the channel,
+symbols already read for derotation but not yet sent, and a symbol arriving in
+the same cycle are dropped, and the fit state is cleared. No ``car_sym`` of the
+channel is valid in the cycle of the stop. The channel's next symbol starts a
+new burst.
+
 LLRs and output
 ---------------
+
+``wfec_dmd_demap`` turns each derotated data symbol (``zi``, ``zq``) into two
+LLRs with the burst's gain ``llr_gain[ch]``, an unsigned 16-bit factor with 16
+fraction bits (G = ``llr_gain`` / 2**16). The acquisition's gain and the
+descriptor's fixed gain use this format.
+
+* ``LLR(b0) = clamp(rnd(G16 * zi, 16), -31, 31)``
+* ``LLR(b1) = clamp(rnd(G16 * zq, 16), -31, 31)``
+
+where ``G16`` is ``llr_gain`` as an integer. A positive LLR means a zero bit.
+Each LLR takes one byte, sign-extended from 6 bits. Data symbol ``i`` of the
+burst (from 0) gives byte ``2 i`` (b0) and byte ``2 i + 1`` (b1).
+
+Output words
+~~~~~~~~~~~~
+
+Bytes are packed little-endian into 64-bit words per channel: byte ``8 w + k``
+is bits ``[8k+7:8k]`` of word ``w``. The burst has ``Nw = ceil(ndata / 4)``
+words at addresses ``out_addr + 8 w``, and the bytes of the last word past
+``2 * ndata`` are zero. A beat carries ``err`` when its word was read from the
+output buffer with a parity error or when any symbol in it arrived with
+``err``.
+
+Write requests
+~~~~~~~~~~~~~~
+
+The requests of a burst depend only on ``out_addr`` and ``ndata``. Starting at
+word 0, each request takes the next ``n`` words, with ``n`` the smallest of 16,
+``(4096 - (addr mod 4096)) / 8`` and the words left, where ``addr`` is the
+address of its first word. A request carries:
+
+=============  ================================================================
+field          value
+=============  ================================================================
+``addr``       address of its first word
+``beats``      ``n``
+``ch``         channel
+``pad_bytes``  ``8 * Nw - 2 * ndata`` on the burst's last request, else 0
+``last``       set on the burst's last request
+=============  ================================================================
+
+A request is offered on ``dmap_req`` once all of its words are in the output
+buffer. Its beats follow on ``dmap_beat`` in address order, and the beats of
+one request are all sent before those of the next. Beats can be offered before
+their request has been accepted, so the DMA takes them in request order. Requests of one channel are
+offered in address order. Requests of different channels are offered in the
+order in which their last words were completed, and the model treats that
+order as free.
+
+The output buffer holds 32 words per channel (``GRP_OUT``), two requests of 16
+beats. A word stays in it until its beat has been read. ``demap_space`` is low
+while any channel holds more than 30 words, so a stalled channel holds back
+all channels. An armed injection is taken by the next word written.
+
+``stop[ch]`` discards the channel's partial word and every completed word that
+no offered request covers. Requests already offered are sent in full with their
+beats, so writes already requested drain and nothing new is requested.
 
 Burst flow and report order
 ---------------------------
 
+Fetched descriptors are held in a dispatch queue of four entries in ring
+order. An entry is freed when its descriptor is dispatched, or when its
+descriptor has been reported and every older entry has been freed.
+
 1. Fetch. While ``CTRL.enable`` is 1, the block is not halted,
-   ``DESC_HEAD != DESC_TAIL``, fewer than four fetched descriptors wait for
-   dispatch and the number of bursts in flight is below the ring size, the
-   descriptor at ``DESC_HEAD`` is read and ``DESC_HEAD`` advances when the read
-   is issued. Descriptor reads complete in issue order.
-2. Check and convert. The oldest fetched descriptor that has not been
-   dispatched is checked and converted as stated under Descriptor. A
-   descriptor that fails, or is late, is reported and leaves the queue.
-3. Dispatch. Each channel has two burst slots. A converted descriptor goes to
-   a free slot of its channel as the channel's pending burst. A channel holds
-   at most one pending burst. While the channel of the oldest descriptor has a
-   pending burst, that descriptor waits, and so do those behind it.
+   ``DESC_HEAD != DESC_TAIL``, the dispatch queue has a free entry and the
+   number of bursts in flight is below the ring size, the descriptor at
+   ``DESC_HEAD`` is read into a free entry and ``DESC_HEAD`` advances when the
+   read is issued. Descriptor reads complete in issue order.
+2. Check. Every descriptor is checked in the cycle in which the last beat of
+   its read arrives (Checks). A descriptor that fails, or whose read failed,
+   is reported at once and is never converted or dispatched, whatever waits
+   ahead of it. The same holds for a descriptor in the queue that is aborted,
+   and for one that passed its checks and finds its channel's ``CH_ENABLE``
+   bit low in a later cycle (status 5, detail 0).
+3. Convert and dispatch. A descriptor that passed its checks is converted
+   as stated under Descriptor once every older descriptor of the queue has
+   been dispatched or reported, and a late one is reported. Each channel has
+   two burst slots. A converted descriptor goes to a free slot of its channel
+   as the channel's pending burst. A channel holds at most one pending burst.
+   While the channel of the converted descriptor has a pending burst, that
+   descriptor waits, and the descriptors behind it wait for their
+   conversion. A descriptor behind it that fails its checks, fails its read
+   or is aborted is still reported at once.
 4. Arm. ``arm[c]`` is high while channel ``c`` has a pending burst and no
    running burst. The tracker answers with ``armed[c]`` (the burst is now
    running) or ``late[c]`` (status 7, reported at once).
@@ -1348,13 +1646,23 @@ Burst flow and report order
    slot or queue entry is freed.
 
 Every fetched descriptor gets exactly one report. Reports are in completion
-order, not ring order, and the order among reports of different channels that
-complete within a few cycles of each other is not specified. A testbench
-matches reports to descriptors by ``index``. Two bursts that both became
-running on one channel are reported in ring order, because the younger one's
-report waits for the older one's. A burst that never ran (illegal, late,
-aborted while pending or before dispatch, or failed in its descriptor read)
-is reported as soon as it ends, ahead of older bursts of its channel.
+order, not ring order, and the order among reports of bursts that complete
+within a few cycles of each other is not specified. A testbench matches
+reports to descriptors by ``index``. Two bursts that both became running on
+one channel are reported in ring order, because the younger one's report
+waits for the older one's. A burst that never ran (illegal, late, aborted
+while pending or before dispatch, or failed in its descriptor read) is
+reported as soon as it ends, ahead of older bursts of its channel and ahead
+of older descriptors that wait for dispatch.
+
+While the report queue has a free entry in every cycle, the report of a
+descriptor that fails its checks is queued within 45 cycles of the cycle of
+its read's last beat. The report of a descriptor aborted before dispatch is
+queued within 45 cycles of the access phase of the ``ABORT`` write, or of the
+last beat of its read if that comes later. The figure allows for four other
+reports of the dispatch queue ahead of it and for the eight other report
+sources served in turn before each. A burst that waits for its channel's slot
+delays neither.
 
 LLR write requests of a channel are counted against the channel's running
 burst when the DMA accepts them. Their responses are returned in request
@@ -1362,8 +1670,8 @@ order, so the responses of a burst in write-out always precede those of the
 running burst of the same channel.
 
 The report queue holds four reports. When it is full, a burst that has
-finished stays in its slot and a descriptor that failed its checks stays at
-the head of the dispatch queue until an entry is free.
+finished stays in its slot, and a descriptor that has failed or been aborted
+keeps its entry of the dispatch queue until a report queue entry is free.
 
 A descriptor slot of the ring can be written again once ``DESC_HEAD`` has
 passed it. A report slot is free again when firmware has moved ``RPT_HEAD``
@@ -1400,15 +1708,19 @@ status  cause            action                     detail
 A running burst is stopped by a pulse on ``stop[c]`` in the cycle after the
 cause. The acquisition, tracker, carrier and demapper end their work on the
 channel's running burst, and the demapper offers no new LLR write request for
-it. A request that the demapper already offered is still accepted by the DMA
-and belongs to the stopped burst. The channel's next burst is armed only once
-two cycles have passed after ``stop[c]`` with no request of the channel
-offered. A
-stop is also sent when a running burst ends with status 6, so that every unit
-leaves the burst. The burst's requests already accepted by the DMA are
-written out and their responses awaited (the drain), then the report is
-queued. A burst in write-out that meets an error gets no stop, because it has
-no work left in the units, and only awaits its responses.
+it. From the cycle of ``stop[c]`` on, the demapper may offer for the channel
+only the request that it was already offering in the cycle before, which the
+DMA still accepts and which belongs to the stopped burst. At most one LLR
+write request of the burst is therefore accepted after the cycle of the cause,
+so the requests that can add to ``llr_bytes`` are those accepted up to and
+including that cycle and this one request, if it was on offer. The channel's
+next burst is armed only once two cycles have passed after ``stop[c]`` with no
+request of the channel offered. A stop is also sent when a running burst ends
+with status 6, so that every unit leaves the burst. The burst's requests
+already accepted by the DMA are written out and their responses awaited (the
+drain), then the report is queued. A burst in write-out that meets an error
+gets no stop, because it has no work left in the units, and only awaits its
+responses.
 
 The causes reach the controller as follows: ``overrun[c]`` from the sample
 buffer for the running burst, ``acq_result.err`` with ``acq_done``, the
@@ -1422,17 +1734,20 @@ A write to ``ABORT`` names a ring index. If a fetched burst with that index
 has not finished, it ends with status 5. A burst that reached a channel has
 finished when its report is ready to be queued. A burst that never reached a
 channel has finished once its outcome is decided (a failed check, a late
-placement, a failed descriptor read or an earlier abort). A burst waiting for
-dispatch, or pending, is reported at once. A running burst is stopped and
-drained. A burst in write-out awaits its responses. Otherwise
-``IRQ_STATUS[2]`` (abort miss) is set in the cycle after the access, so a
-read that follows the write sees it, and no burst changes. Because bursts in
-flight never exceed the ring size, at most one burst matches. A burst that
-already has an error keeps its status.
+placement, a failed descriptor read or an earlier abort), even while its
+report waits for the report queue. A descriptor in the dispatch queue is
+reported at once with detail 0, or once the last beat of its read has arrived
+if that comes later. A pending burst is reported at once with detail 1. A
+running burst is stopped and drained. A burst in write-out awaits its
+responses. Otherwise ``IRQ_STATUS[2]`` (abort miss) is set in the cycle after
+the access, so a read that follows the write sees it, and no burst changes.
+Because bursts in flight never exceed the ring size, at most one burst
+matches. A burst that already has an error keeps its status.
 
 A fall of a channel's ``CH_ENABLE`` bit aborts, as above, the channel's
-pending and running bursts and a checked descriptor of the channel that waits
-for dispatch. A descriptor of the channel that is checked later fails check 2.
+pending and running bursts and every descriptor of the channel that passed
+its checks and waits for dispatch. A descriptor of the channel whose read
+completes later fails check 2.
 
 Watchdog
 ~~~~~~~~
@@ -1523,6 +1838,16 @@ Accesses that meet
 * A ``CH_ENABLE`` write is seen by the checks from the next cycle on. A
   descriptor checked in the cycle of a write that disables its channel passes
   check 2 and is then aborted (status 5, detail 0) before dispatch.
+* An ``ABORT`` write in the cycle of the last beat of the named descriptor's
+  read is a hit. The descriptor reports status 3 if it fails its checks and
+  status 5 otherwise. An error response or parity error on that beat gives
+  status 1 or 2.
+* An ``ABORT`` write that names a descriptor that failed its checks or its
+  read is a miss, even while that descriptor's report waits for the report
+  queue.
+* The report of a failed or aborted descriptor and the dispatch of the
+  converted descriptor ahead of it can fall in one cycle, and neither delays
+  the other.
 * An ``IRQ_STATUS`` clear in the cycle of a hardware event on the same bit
   leaves the bit set.
 * A counter clear in the cycle of a count leaves the counter at 1.

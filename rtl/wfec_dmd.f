@@ -19,6 +19,12 @@ rtl/wfec_dmd_acq.sv
 rtl/wfec_dmd_trk_interp.sv
 rtl/wfec_dmd_trk_loop.sv
 rtl/wfec_dmd_trk.sv
+rtl/wfec_dmd_car_sin.sv
+rtl/wfec_dmd_car_in.sv
+rtl/wfec_dmd_car_fit.sv
+rtl/wfec_dmd_car_out.sv
+rtl/wfec_dmd_car.sv
+rtl/wfec_dmd_demap.sv
 rtl/wfec_dmd_ctrl_regs.sv
 rtl/wfec_dmd_ctrl_conv.sv
 rtl/wfec_dmd_ctrl_fetch.sv
