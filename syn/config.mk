@@ -9,6 +9,11 @@ WFEC_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
 ifneq ($(filter dmd dmd_%,$(WFEC_PNR)),)
 WFEC_FILELIST = $(WFEC_ROOT)/rtl/wfec_dmd.f
+
+# The demodulator's generated tables are case statements, which yosys infers as read-only
+# memories. They become logic, and the largest, the load figure of wfec_dmd_ddc_load
+# (512 x 24 bits), sets the limit. Its RAMs sit behind the RAM wrappers like the engine's.
+export SYNTH_MEMORY_MAX_BITS = 12288
 else
 WFEC_FILELIST = $(WFEC_ROOT)/rtl/wfec.f
 endif
