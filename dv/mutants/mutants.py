@@ -473,7 +473,8 @@ def run(args):
         else:
             whole = whole or not names
             named.update(names)
-    checks = {test: pool.submit(runner.unit, baseline, test, 'baseline_' + test.split('/')[-2])
+    checks = {test: pool.submit(runner.unit, baseline, test,
+                                'baseline_' + re.sub(r'\W+', '_', test.split('/', 1)[1]))
               for test in sorted(units)}
     if whole or named:
         checks['suite'] = pool.submit(runner.suite, baseline, [] if whole else sorted(named),
