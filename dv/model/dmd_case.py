@@ -638,6 +638,9 @@ def _build_phase(spec, out_dir, prefix, first, last):
         if kind == 'event' and event['kind'] == 'inject':
             script.write(regs.ERR_INJECT, event['group'])
     if first:
+        # DESC_HEAD is still 0, so a doorbell beyond the ring size would be refused
+        if max(b['pointer'] for b in first) + 1 > case.ring_size:
+            raise ValueError(f'{len(first)} descriptors rung at time 0 exceed the ring')
         ring(first)
     script.lines.extend(spec.get('start', []))
     script.add('samples', f'{prefix}samples.txt')
@@ -948,6 +951,8 @@ def random_spec(options):
     for c in channels:
         symbol = int(rng.integers(40, 120))
         for _ in range(int(rng.integers(1, options.get('bursts', 3) + 1))):
+            if len(bursts) == 32:
+                break
             uw_len = int(rng.choice([32, 48, 64]))
             n = int(rng.integers(64, options.get('max_data', 300)))
             pl = int(rng.choice([0, 4, 8]))
