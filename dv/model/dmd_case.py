@@ -648,9 +648,8 @@ def _build_phase(spec, out_dir, prefix, first, last):
     snapshots = []
     reported = 0
     for time in sorted(t for t in timed if t):
-        # Samples still in the lanes, filters and tracker when the gap starts would meet a
-        # disable or injection at an unknown point, so the commands wait until the gap has
-        # drained the pipeline.
+        # samples still in the lanes and the filter when the gap starts would meet a disable
+        # or an injection at an unknown point, so the commands wait for them to drain
         script.add('at_line', starts[time] + gaps[time] - GAP_LEAD)
         for kind, item in timed[time]:
             if kind == 'event':
@@ -895,9 +894,9 @@ def compare(expected, out_dir):
         if order != sorted(order):
             problems.append(f'channel {ch}: running bursts reported out of ring order')
 
-    # A burst that never ran reports ahead of an older running burst that is still far from
-    # its end, because it is reported as soon as it ends. A burst ended by an error or a
-    # timing-dependent stop may end as soon as it is armed.
+    # a burst that never ran reports ahead of an older running burst that is still far from
+    # its end, because it is reported as soon as it ends. A burst ended by an error or by a
+    # stop that timing decides may end as soon as it is armed.
     for young in expected['bursts']:
         if young['kind'] in RAN or young['name'] not in matched:
             continue
