@@ -44,7 +44,7 @@ def burst_symbols(rng, uw_bits, ndata, pl, pp, esn0_db, amplitude, freq, err_at)
 
 
 def plan(rng, count):
-    """Burst parameters: every look-ahead depth, no pilots, the 4 KB split and stops."""
+    """Burst parameters: every look-ahead depth, no pilots (short and long), the 4 KB split and stops."""
     fixed = [
         dict(uw=64, pl=8, pp=120, ndata=2487 // 4),
         dict(uw=64, pl=8, pp=120, ndata=700),
@@ -58,6 +58,7 @@ def plan(rng, count):
         dict(uw=32, pl=3, pp=100, ndata=150),
         dict(uw=64, pl=16, pp=64, ndata=64),
         dict(uw=64, pl=8, pp=20, ndata=130),
+        dict(uw=32, pl=0, pp=16, ndata=2600),
     ]
     bursts = []
     for k in range(count):
@@ -74,7 +75,7 @@ def plan(rng, count):
         p['addr'] = 0x4000_0000 + page + int(rng.choice([0, 8, 4096 - 8 * int(rng.integers(1, 40))]))
         if k < len(fixed):
             # first requests that end exactly at, one short of and one past a 4 KB boundary
-            edge = [15, 16, 17, 1, 2, 0, 31, 8, 15, 16, 1, 3][k]
+            edge = [15, 16, 17, 1, 2, 0, 31, 8, 15, 16, 1, 3, 0][k]
             p['addr'] = 0x4000_0000 + page + (4096 - 8 * edge) % 4096
         p['esn0'] = float(rng.choice([-0.5, 3.0, 10.0]))
         p['freq'] = float(rng.uniform(-0.01, 0.01))
