@@ -652,6 +652,9 @@ def _build_phase(spec, out_dir, prefix, first, last):
         if kind == 'event' and event['kind'] == 'inject':
             script.write(regs.ERR_INJECT, event['group'])
     if first:
+        # DESC_HEAD is still 0, so a doorbell beyond the ring size would be refused
+        if max(b['pointer'] for b in first) + 1 > case.ring_size:
+            raise ValueError(f'{len(first)} descriptors rung at time 0 exceed the ring')
         ring(first)
     script.lines.extend(spec.get('start', []))
     script.add('samples', f'{prefix}samples.txt')
@@ -659,9 +662,8 @@ def _build_phase(spec, out_dir, prefix, first, last):
     snapshots = []
     reported = 0
     for time in sorted(t for t in timed if t):
-        # Samples still in the lanes, filters and tracker when the gap starts would meet a
-        # disable or injection at an unknown point, so the commands wait until the gap has
-        # drained the pipeline.
+        # samples still in the lanes and the filter when the gap starts would meet a disable
+        # or an injection at an unknown point, so the commands wait for them to drain
         script.add('at_line', starts[time] + gaps[time] - GAP_LEAD)
         for kind, item in timed[time]:
             if kind == 'event':
@@ -915,9 +917,9 @@ def compare(expected, out_dir):
         if order != sorted(order):
             problems.append(f'channel {ch}: running bursts reported out of ring order')
 
-    # A burst that never ran reports ahead of an older running burst that is still far from
-    # its end, because it is reported as soon as it ends. A burst ended by an error or a
-    # timing-dependent stop may end as soon as it is armed.
+    # a burst that never ran reports ahead of an older running burst that is still far from
+    # its end, because it is reported as soon as it ends. A burst ended by an error or by a
+    # stop that timing decides may end as soon as it is armed.
     for young in expected['bursts']:
         if young['kind'] in RAN or young['name'] not in matched:
             continue
@@ -1172,6 +1174,8 @@ def random_spec(options):
     for c in channels:
         symbol = int(rng.integers(40, 120))
         for _ in range(int(rng.integers(1, options.get('bursts', 3) + 1))):
+            if len(bursts) == 32:
+                break
             uw_len = int(rng.choice([32, 48, 64]))
             n = int(rng.integers(64, options.get('max_data', 300)))
             pl = int(rng.choice([0, 4, 8]))
