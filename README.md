@@ -281,3 +281,39 @@ is a known data corruption or hang.
   cycles on its limit, partly from a four-cycle LLR prologue in every pass.
 - The cycle count in the completion record is informative and is not compared
   with any reference.
+
+Demodulator:
+
+- `dmd_long_no_pilots` fails and is listed in `dv/tests/known_failures.txt`:
+  in bursts without pilot blocks the LLR of data symbols 2048 + 64k differs
+  from the model. The carrier unit testbench with the same burst passes, so
+  the fault needs symbols at the tracker's real-time rate. No fix has been
+  made.
+- Timing of the demodulator is not closed. `make synth-dmd` has timed the
+  acquisition unit alone (-0.535 ns after placement and repair, on a path that
+  has since been registered and not timed again). The whole block and the
+  other units alone have not finished a run, and there is no layout.
+- The UW detection count meets its limit (6 missed in 10,000 bursts) but
+  10,000 bursts cannot show a rate below 1e-3 at 95 % confidence (upper bound
+  1.18e-3). The threshold for 32- and 48-symbol UWs comes from short runs
+  only, and with `THRESHOLD` at its reset value 0 no burst is detected.
+- The carrier unit checks the frequency before its first pilot block instead
+  of the floating-point study's test of the first block shifted by a whole
+  turn, which is heavier in hardware. It slipped 4 of the study's 10,000
+  bursts against 2, both within the limit. Pilot spacing well above 120
+  symbols leaves less than one turn of margin for either method.
+- The LLR gain is biased low at high Es/N0, because the noise estimate at
+  acquisition includes the interference from the off-grid candidate (about
+  8.4 dB estimated at 12 dB in one run).
+- Recovery within 2,000 cycles is not measured at the ports for an overrun or
+  for a parity error in the report queue (which halts the block), and the
+  watchdog figure is an upper bound.
+- The throughput cases draw data lengths uniformly from 64 to 2,048 symbols,
+  so the acquisition-heaviest mix of the budget (four channels at R = 4 with
+  64 data symbols) is not run as a case.
+- The report queue's RAM is never written, because four reports fit in the
+  prefetch queue of `wfec_fifo_ram` in front of it, so its area is wasted.
+- The model does not predict cycle timing. Outcomes that depend on it (late,
+  overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
+  inputs of the burst-level run or accepted as any outcome the specification
+  allows.
