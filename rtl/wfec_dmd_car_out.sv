@@ -223,7 +223,8 @@ module wfec_dmd_car_out
       avail_nxt[issue_ch] = avail_nxt[issue_ch] - 1'b1;
       idx_nxt[issue_ch] = idx_r[issue_ch] + 1'b1;
       left_nxt[issue_ch] = left_r[issue_ch] - 1'b1;
-      if (issue_last || idx_r[issue_ch] == i_par[issue_ch].pp - 1'b1) begin
+      // a burst without pilots is one group, since its pp field is unused and can be 0
+      if (issue_last || (!i_par[issue_ch].no_pilots && idx_r[issue_ch] == i_par[issue_ch].pp - 1'b1)) begin
         ready_nxt[issue_ch] = 1'b0;
         idx_nxt[issue_ch] = '0;
         group_start_nxt[issue_ch]  = group_start_r[issue_ch] + (NSYM_W + 1)'(i_par[issue_ch].spacing);

@@ -58,7 +58,7 @@ def plan(rng, count):
         dict(uw=32, pl=3, pp=100, ndata=150),
         dict(uw=64, pl=16, pp=64, ndata=64),
         dict(uw=64, pl=8, pp=20, ndata=130),
-        dict(uw=32, pl=0, pp=16, ndata=2600),
+        dict(uw=32, pl=0, pp=0, ndata=2600),
     ]
     bursts = []
     for k in range(count):
