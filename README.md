@@ -284,11 +284,6 @@ is a known data corruption or hang.
 
 Demodulator:
 
-- `dmd_long_no_pilots` fails and is listed in `dv/tests/known_failures.txt`:
-  in bursts without pilot blocks the LLR of data symbols 2048 + 64k differs
-  from the model. The carrier unit testbench with the same burst passes, so
-  the fault needs symbols at the tracker's real-time rate. No fix has been
-  made.
 - Timing of the demodulator is not closed. `make synth-dmd` has timed the
   acquisition unit alone (-0.535 ns after placement and repair, on a path that
   has since been registered and not timed again). The whole block and the
