@@ -67,7 +67,7 @@ def build():
     return binary
 
 
-def run_case(binary, path):
+def run_case(binary, path, plusargs=()):
     import dmd_case
     name = path.stem
     out = BUILD / name
@@ -77,7 +77,7 @@ def run_case(binary, path):
     except Exception as error:  # a case that cannot be built fails
         return name, False, f'case build: {type(error).__name__}: {error}'
     command = [str(binary), f'+test={name}', f'+script={out / "script.txt"}',
-               f'+max_cycles={expected["max_cycles"]}']
+               f'+max_cycles={expected["max_cycles"]}', *plusargs]
     try:
         done = subprocess.run(command, cwd=out, capture_output=True, text=True,
                               timeout=TIMEOUT)

@@ -13,6 +13,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(ROOT / 'dv'))
 import run_tests as suite  # noqa: E402
+import run_dmd_tests as dmd  # noqa: E402
 
 TARGET = 90.0
 WAIVERS = ROOT / 'rtl' / 'lint' / 'coverage_waivers.txt'
@@ -198,7 +199,8 @@ def instrument(build, jobs):
 
     # testbench code carries no line points, but its covergroups still count
     control = build / 'coverage.vlt'
-    control.write_text('`verilator_config\ncoverage_off -file "*dv/tb/*"\n')
+    control.write_text('`verilator_config\ncoverage_off -file "*dv/tb/*"\n'
+                       'coverage_off -file "*dv/dmd_tb/*"\n')
 
     # compile at -O1 because the testbench's main coroutine is one function
     # of several megabytes, which gcc -Os takes over half an hour to compile
@@ -213,6 +215,21 @@ def instrument(build, jobs):
                         log, timeout)
 
     suite.simulate = simulate_with_coverage
+
+    # the demodulator's testbench, built the same way in a folder of its own
+    dmd.BUILD = build / 'dmd_tb'
+    dmd.VERILATOR = list(dmd.VERILATOR) + ['--coverage-line', '--coverage-user',
+                                           str(control)]
+    dmd.VERILATOR[dmd.VERILATOR.index('--build-jobs') + 1] = str(jobs)
+
+
+def run_dmd_case(binary, path, build):
+    started = time.monotonic()
+    data = build / f'{path.stem}.dat'
+    _, passed, detail = dmd.run_case(binary, path,
+                                     [f'+verilator+coverage+file+{data}'])
+    seconds = time.monotonic() - started
+    return ('PASS', '', seconds) if passed else ('FAIL', detail, seconds)
 
 
 def run_second_seed(name, binaries, timeout):
@@ -277,22 +294,28 @@ def main():
     waivers = read_waivers()
     problems = []
 
-    # build
+    # both testbenches build side by side
+    dmd.TIMEOUT = args.timeout
     if not args.report:
-        binaries = suite.build()
-        if binaries[0] is None:
+        with suite.concurrent.futures.ThreadPoolExecutor(2) as pool:
+            engine, demodulator = pool.submit(suite.build), pool.submit(dmd.build)
+            binaries, dmd_binary = engine.result(), demodulator.result()
+        if binaries[0] is None or dmd_binary is None:
             return 1
     built = time.monotonic()
     print(f'build: {built - started:.0f} s', flush=True)
 
-    # every suite test, the random cases again with a second seed, the unit testbenches
+    # every suite test, the random cases again with a second seed, the
+    # demodulator's cases, the unit testbenches
     tests = suite.all_tests()
+    dmd_cases = sorted(dmd.CASES.glob('*.json'))
     known = suite.read_known()
     second = [name for name in RANDOM_CASES if name in tests]
     problems += [f'random case {name} is missing' for name in RANDOM_CASES
                  if name not in tests]
     units = sorted(UNITS.glob('*/run.sh'))
     runs = tests + [f'{name}_seed{SECOND_SEED}' for name in second] + \
+        [path.stem for path in dmd_cases] + \
         [f'unit_{script.parent.name}' for script in units]
     results = {}
     verdicts = build / 'results.json'
@@ -305,11 +328,13 @@ def main():
             (build / f'{name}.dat').unlink(missing_ok=True)
     with suite.concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         if args.report:
-            tests, second, units = [], [], []
+            tests, second, dmd_cases, units = [], [], [], []
         futures = {pool.submit(suite.run_test, name, binaries, args.seed,
                                args.timeout): name for name in tests}
         futures.update({pool.submit(run_second_seed, name, binaries, args.timeout):
                         f'{name}_seed{SECOND_SEED}' for name in second})
+        futures.update({pool.submit(run_dmd_case, dmd_binary, path, build):
+                        path.stem for path in dmd_cases})
         futures.update({pool.submit(run_unit, script, build, args.timeout):
                         f'unit_{script.parent.name}' for script in units})
         for future in suite.concurrent.futures.as_completed(futures):
