@@ -1,9 +1,10 @@
 Coverage
 ========
 
-Coverage of the RTL is measured with Verilator in three forms: line and branch
-coverage of ``rtl/``, and functional coverage from covergroup bins and labelled
-``cover property`` statements in ``rtl/`` and ``dv/``. Line and branch
+Coverage of the RTL, the engine and the demodulator together, is measured with
+Verilator in three forms: line and branch coverage of ``rtl/``, and functional
+coverage from covergroup bins and labelled ``cover property`` statements in
+``rtl/`` and ``dv/``. Line and branch
 coverage must each reach 90 % over ``rtl/`` after the exclusions below. Every
 functional point must be hit or be listed under `Unhit cover points`_ with its
 reason.
@@ -12,13 +13,17 @@ Running
 -------
 
 ``make coverage`` runs ``scripts/coverage.py``, which imports
-``dv/run_tests.py``, so the file lists, plusargs, random initial state and
-scenario generation are those of ``make test``. It builds the top-level
-testbench with ``--coverage-line --coverage-user`` into ``build/cov`` and runs:
+``dv/run_tests.py`` and ``dv/run_dmd_tests.py``, so the file lists, plusargs,
+random initial state, scenario generation and case building are those of
+``make test``. It builds the engine's top-level testbench and the demodulator's
+top-level testbench with ``--coverage-line --coverage-user``, side by side, into
+``build/cov`` and ``build/cov/dmd_tb``, and runs:
 
 * every test that ``python3 dv/run_tests.py --list`` names, with seed 1
 * ``tc_random_k`` and ``tc_random_draw`` again, with the case seed plus one and
   Verilator seed 2 (``<case>_seed2``)
+* every case that ``python3 dv/run_dmd_tests.py --list`` names, through that
+  script's ``run_case`` with the data file as an extra plusarg
 * every ``dv/unit/*/run.sh``, with ``WFEC_COVERAGE`` set to the data file that
   the script's instrumented run must write
 
@@ -31,19 +36,25 @@ with ``--coverage-line --coverage-user`` in a folder of its own and passes
 ``+verilator+coverage+file+$WFEC_COVERAGE`` to the simulation. A script that
 leaves no data file is reported as ``NODATA`` and fails the run.
 
-==========================  ==================================================
-unit script                 coverage option
-==========================  ==================================================
-``dv/unit/arp/run.sh``      supported
-``dv/unit/siso/run.sh``     supported
-``dv/unit/vit/run.sh``      supported
-==========================  ==================================================
+============================  ============================================
+unit script                   coverage option
+============================  ============================================
+``dv/unit/arp/run.sh``        supported
+``dv/unit/dma_wr/run.sh``     supported
+``dv/unit/dmd_acq/run.sh``    supported
+``dv/unit/dmd_car/run.sh``    supported, random and throughput runs merged
+``dv/unit/dmd_ctrl/run.sh``   supported
+``dv/unit/dmd_front/run.sh``  supported, the cases' data files merged
+``dv/unit/dmd_trk/run.sh``    supported
+``dv/unit/siso/run.sh``       supported
+``dv/unit/vit/run.sh``        supported
+============================  ============================================
 
 The run fails (exit 1) when any of these holds:
 
 * line or branch coverage over ``rtl/`` is below 90 %
-* a test, second-seed run or unit script does not pass or leaves no data,
-  including a test listed in ``dv/tests/known_failures.txt``
+* a test, second-seed run, demodulator case or unit script does not pass or
+  leaves no data, including a test listed in ``dv/tests/known_failures.txt``
 * a random case named in the script is missing from the suite
 * a line of the merged data or of the lcov file does not parse
 * a report section is missing, or the data hold no line, branch or functional
@@ -57,7 +68,10 @@ The run writes these files to ``build/cov``:
 file                   contents
 =====================  ======================================================
 ``<run>.dat``          data of one run
-``<run>.log``          log of one run
+``<run>.log``          log of one run of the engine's testbench or of a
+                       unit script
+``dmd_tb/<case>/``     script, expected results and ``sim.log`` of one
+                       demodulator case
 ``results.json``       verdict of every run, read by ``--report``
 ``merged.dat``         data of every passing run
 ``rtl.dat``            line and branch points in ``rtl/`` after the
@@ -103,80 +117,159 @@ Cover points.
 Results
 -------
 
-The figures below are from the ``make coverage`` step of one ``.ci/run`` on this tree,
-in 277 s on a machine shared with layout runs. Every run passed and left data.
+The figures below are from one ``make coverage`` run on this tree, with
+``JOBS=3``, from an empty build folder, in 348 s (115 s of builds, 229 s of
+runs) on a machine shared with other jobs. Every run passed and left data:
+93 engine tests and second-seed runs, 29 demodulator cases and 9 unit scripts.
 The figures change with the RTL and the tests, so the printout of the latest
 run is the reference.
 
-==========================  =====  ======  ========  ========
-file                        lines  line %  branches  branch %
-==========================  =====  ======  ========  ========
-``wfec_arp.sv``               180   100.0        38     100.0
-``wfec_ctrl_admit.sv``        195   100.0        38      97.4
-``wfec_ctrl_cpl.sv``           60   100.0        24      91.7
-``wfec_ctrl_fetch.sv``        101   100.0        26     100.0
-``wfec_ctrl_halt.sv``          29   100.0        12     100.0
-``wfec_ctrl_regs.sv``         117   100.0        32     100.0
-``wfec_ctrl_seq.sv``          213   100.0        60      98.3
-``wfec_dma.sv``                 3   100.0         2     100.0
-``wfec_dma_addr.sv``           24   100.0        10     100.0
-``wfec_dma_fifo.sv``            6   100.0         0         -
-``wfec_dma_rd.sv``             16   100.0         6     100.0
-``wfec_dma_rdc.sv``            57   100.0        24     100.0
-``wfec_dma_split.sv``          18   100.0        10     100.0
-``wfec_dma_wr.sv``             21   100.0        12     100.0
-``wfec_dma_wrc.sv``            68   100.0        22     100.0
-``wfec_enc.sv``               246    98.4        94      93.6
-``wfec_enc_circ.sv``           51   100.0         0         -
-``wfec_enc_trellis.sv``        64   100.0        12     100.0
-``wfec_fifo.sv``               25   100.0        16     100.0
-``wfec_fifo_ram.sv``           60   100.0        22     100.0
-``wfec_iter.sv``              139   100.0        52     100.0
-``wfec_iter_crc.sv``          111   100.0        40      97.5
-``wfec_iter_pack.sv``          79   100.0        24     100.0
-``wfec_iter_step.sv``          71   100.0        22     100.0
-``wfec_llr_buf.sv``            32   100.0         2     100.0
-``wfec_out_client.sv``         69   100.0        30     100.0
-``wfec_ram_2p.sv``              6   100.0         4     100.0
-``wfec_ram_sp.sv``              6   100.0         4     100.0
-``wfec_ram_tile.sv``           10   100.0         2     100.0
-``wfec_ratedm.sv``            160    98.1        60      98.3
-``wfec_ratedm_client.sv``      31   100.0        18     100.0
-``wfec_ratedm_grp.sv``         35   100.0        14     100.0
-``wfec_ratedm_out.sv``        162    98.8        74      98.6
-``wfec_ratedm_raw.sv``         71   100.0        26     100.0
-``wfec_ratedm_read.sv``       167    98.8        60      98.3
-``wfec_ratedm_trk.sv``        168   100.0        40     100.0
-``wfec_ratedm_wcb.sv``         85   100.0        22     100.0
-``wfec_siso.sv``              145   100.0        56     100.0
-``wfec_siso_acs.sv``           28   100.0         4     100.0
-``wfec_siso_extr.sv``          66   100.0         8     100.0
-``wfec_vit.sv``               181   100.0        74     100.0
-``wfec_vit_acs.sv``            83    98.8        26      96.2
-``wfec_vit_best.sv``           43   100.0        12     100.0
-``wfec_vit_wb.sv``             18   100.0         8     100.0
-==========================  =====  ======  ========  ========
-total                        3520    99.7      1142      98.7
-==========================  =====  ======  ========  ========
+============================  =====  ======  ========  ========
+file                          lines  line %  branches  branch %
+============================  =====  ======  ========  ========
+``wfec_arp.sv``                 180   100.0        38     100.0
+``wfec_ctrl_admit.sv``          195   100.0        38      97.4
+``wfec_ctrl_cpl.sv``             60   100.0        24      91.7
+``wfec_ctrl_fetch.sv``          101   100.0        26     100.0
+``wfec_ctrl_halt.sv``            29   100.0        12     100.0
+``wfec_ctrl_regs.sv``           125   100.0        32     100.0
+``wfec_ctrl_seq.sv``            213   100.0        60      98.3
+``wfec_dma.sv``                   3   100.0         2     100.0
+``wfec_dma_addr.sv``             24   100.0        10     100.0
+``wfec_dma_fifo.sv``              6   100.0         0         -
+``wfec_dma_rd.sv``               16   100.0         6     100.0
+``wfec_dma_rdc.sv``              57   100.0        24     100.0
+``wfec_dma_split.sv``            18   100.0        10     100.0
+``wfec_dma_wr.sv``               21   100.0        12     100.0
+``wfec_dma_wrc.sv``              68   100.0        22     100.0
+``wfec_dmd_acq.sv``              97   100.0        40     100.0
+``wfec_dmd_acq_cordic.sv``       46   100.0        22      95.5
+``wfec_dmd_acq_corr.sv``        209   100.0        58      98.3
+``wfec_dmd_acq_est.sv``         345    99.4        70      94.3
+``wfec_dmd_acq_sched.sv``        19   100.0         8     100.0
+``wfec_dmd_car_fit.sv``         303    94.4        62      96.8
+``wfec_dmd_car_in.sv``          218   100.0        42     100.0
+``wfec_dmd_car_out.sv``         177   100.0        30      93.3
+``wfec_dmd_car_sin.sv``         263   100.0         4     100.0
+``wfec_dmd_ctrl.sv``             14   100.0         2     100.0
+``wfec_dmd_ctrl_chan.sv``       133    99.2        74      95.9
+``wfec_dmd_ctrl_conv.sv``        80   100.0        14      92.9
+``wfec_dmd_ctrl_fetch.sv``      231    98.7        74      95.9
+``wfec_dmd_ctrl_halt.sv``        38   100.0         6     100.0
+``wfec_dmd_ctrl_regs.sv``       229    99.1        36      91.7
+``wfec_dmd_ctrl_rpt.sv``         66   100.0        20     100.0
+``wfec_dmd_ddc.sv``              49   100.0        14     100.0
+``wfec_dmd_ddc_lane.sv``        132    97.0        32      87.5
+``wfec_dmd_ddc_load.sv``        255   100.0         0         -
+``wfec_dmd_ddc_sine.sv``        258   100.0         0         -
+``wfec_dmd_demap.sv``           155   100.0        36      94.4
+``wfec_dmd_dma_rd.sv``           21   100.0         8     100.0
+``wfec_dmd_dma_wr.sv``          111   100.0        32     100.0
+``wfec_dmd_mf.sv``              160    98.8        44      95.5
+``wfec_dmd_sbuf.sv``             67   100.0        32     100.0
+``wfec_dmd_trk.sv``             167   100.0        40     100.0
+``wfec_dmd_trk_fetch.sv``        68   100.0        16     100.0
+``wfec_dmd_trk_interp.sv``       96   100.0        14      85.7
+``wfec_dmd_trk_loop.sv``        108   100.0        28      89.3
+``wfec_enc.sv``                 246    98.4        94      93.6
+``wfec_enc_circ.sv``             51   100.0         0         -
+``wfec_enc_trellis.sv``          64   100.0        12     100.0
+``wfec_fifo.sv``                 25   100.0        16     100.0
+``wfec_fifo_ram.sv``             60   100.0        22     100.0
+``wfec_iter.sv``                139   100.0        52     100.0
+``wfec_iter_crc.sv``            111   100.0        40      97.5
+``wfec_iter_pack.sv``            79   100.0        24     100.0
+``wfec_iter_step.sv``            71   100.0        22     100.0
+``wfec_llr_buf.sv``              53   100.0         4     100.0
+``wfec_out_client.sv``           69   100.0        30     100.0
+``wfec_ram_2p.sv``                6   100.0         4     100.0
+``wfec_ram_sp.sv``                6   100.0         4     100.0
+``wfec_ram_tile.sv``             10   100.0         2     100.0
+``wfec_ratedm.sv``              161    98.1        60      98.3
+``wfec_ratedm_client.sv``        31   100.0        18     100.0
+``wfec_ratedm_grp.sv``           30   100.0         8     100.0
+``wfec_ratedm_out.sv``          162    98.8        74      98.6
+``wfec_ratedm_raw.sv``           72   100.0        26     100.0
+``wfec_ratedm_read.sv``         171   100.0        62     100.0
+``wfec_ratedm_trk.sv``          168   100.0        40     100.0
+``wfec_ratedm_wcb.sv``           81   100.0        22     100.0
+``wfec_siso.sv``                145   100.0        56     100.0
+``wfec_siso_acs.sv``             28   100.0         4     100.0
+``wfec_siso_extr.sv``            66   100.0         8     100.0
+``wfec_vit.sv``                 181   100.0        74     100.0
+``wfec_vit_acs.sv``              83    98.8        26      96.2
+``wfec_vit_best.sv``             43   100.0        12     100.0
+``wfec_vit_wb.sv``               18   100.0         8     100.0
+============================  =====  ======  ========  ========
+total                          7661    99.5      1998      97.6
+============================  =====  ======  ========  ========
 
-Every one of the 142 functional points was hit.
+The two designs separately:
+
+==============  ======================  ======================
+design          lines                   branch arms
+==============  ======================  ======================
+engine          3,536 of 3,546, 99.7 %  1,126 of 1,140, 98.8 %
+demodulator     4,084 of 4,115, 99.2 %  825 of 858, 96.2 %
+==============  ======================  ======================
+
+The demodulator's files are those named ``wfec_dmd_*``. The RAM wrappers, FIFOs
+and ``wfec_pkg.sv``, which both file lists name, are counted with the engine.
+``wfec_dmd_top.sv`` and ``wfec_dmd_dma.sv`` contain only instances and
+continuous assignments, so they carry no points and are not in the table.
+Without its top-level cases the demodulator's figures are 3,646 lines (88.6 %)
+and 764 branch arms (89.0 %). The cases add the whole of ``wfec_dmd_dma_rd.sv``
+and ``wfec_dmd_dma_wr.sv``, which no unit testbench contains, and the rest of
+the controller's register, fetch, channel, halt and report code.
+
+Every one of the 142 functional points was hit. The demodulator's RTL and its
+testbenches contain no ``cover property`` or covergroup, so all 142 points
+belong to the engine.
 
 The lines that never ran are these:
 
-==========================  ==================================================
-file                        code that never ran
-==========================  ==================================================
-``wfec_enc.sv``             a stop of an encode job, and an LLR parity error
-                            that ends it
-``wfec_ratedm.sv``          an LLR parity error at a stop
-``wfec_ratedm_out.sv``      an LLR parity error on an output chunk at a stop
-``wfec_ratedm_read.sv``     an LLR parity error in a word read for output
-``wfec_vit_acs.sv``         the turnover bypass from the ACS outputs into the
-                            first group's metrics, which only a last group
-                            that produces first-group states needs; at 256
-                            states it never does, and the 8-state proof in
-                            ``formal/vit`` uses it
-==========================  ==================================================
+==============================  ==============================================
+file                            code that never ran
+==============================  ==============================================
+``wfec_enc.sv``                 a stop of an encode job, and an LLR parity
+                                error that ends it
+``wfec_ratedm.sv``              an LLR parity error at a stop
+``wfec_ratedm_out.sv``          an LLR parity error on an output chunk at a
+                                stop
+``wfec_vit_acs.sv``             the turnover bypass from the ACS outputs into
+                                the first group's metrics, which only a last
+                                group that produces first-group states needs;
+                                at 256 states it never does, and the 8-state
+                                proof in ``formal/vit`` uses it
+``wfec_dmd_acq_est.sv``         the peak divider's early finish for a
+                                denominator at or below zero, which needs
+                                equal metrics at the peak and both of its
+                                neighbours
+``wfec_dmd_car_fit.sv``         a stop (abort, disable or watchdog) that
+                                arrives while a carrier fit is in progress
+``wfec_dmd_ctrl_chan.sv``       a parity error on the response of an LLR
+                                write that completes after the burst's last
+                                request
+``wfec_dmd_ctrl_fetch.sv``      a descriptor read that completes after a
+                                halt, and an abort or channel disable while
+                                the head descriptor is converted
+``wfec_dmd_ctrl_regs.sv``       the ``default`` arms of the two cases on the
+                                per-channel register field, whose four values
+                                all have arms; an exclusion would also take
+                                ``default`` arms that run, which have the same
+                                text
+``wfec_dmd_ddc_lane.sv``        saturation of the gain-scaled sample and of
+                                the lane output
+``wfec_dmd_mf.sv``              saturation of the filter output
+==============================  ==============================================
+
+Apart from the ``default`` arms of ``wfec_dmd_ctrl_regs.sv``, the
+demodulator's code that never ran is reachable and is a gap in the tests. No
+case drives a gain or input level that clips the front end. The branch arms never taken in
+``wfec_dmd_trk_interp.sv`` are saturations of the interpolator output, and those
+in ``wfec_dmd_trk_loop.sv`` its clamps and a loop gain shift of zero. No case stops a burst during its carrier fit or while its
+descriptor is converted, halts with a descriptor read in flight, or injects a
+parity error on the response of a burst's last LLR write.
 
 Unhit cover points
 ------------------
@@ -194,8 +287,10 @@ file pattern, a regular expression and the reason. A line or branch point is
 matched at the first line of its span, because both arms of an ``if`` carry the
 line of the ``if``. A match on an ```ifdef``, ```ifndef`` or ``function`` line
 excludes the whole block. The run prints how many excluded points ran. An
-exclusion of unreachable code whose points ran no longer holds and must be
-removed.
+exclusion of unreachable code whose points ran after reset no longer holds and
+must be removed. Before reset a ``default`` arm can run on the power-up value
+of its state or input, as the one in ``wfec_dmd_ddc_load.sv`` does once in
+every demodulator case, because ``CH_R`` is zero until reset.
 
 .. list-table::
    :header-rows: 1
@@ -215,15 +310,37 @@ removed.
      - Verilator 5.052 shows zero for such an arm, although ``exec_units``
        and ``wb_units`` run on every job.
    * - ``wfec_ctrl_admit.sv``, ``wfec_iter.sv``, ``wfec_out_client.sv``,
-       ``wfec_ratedm.sv``, ``wfec_ratedm_out.sv``, ``wfec_vit.sv``
+       ``wfec_ratedm.sv``, ``wfec_ratedm_out.sv``, ``wfec_vit.sv``,
+       ``wfec_dmd_acq.sv``, ``wfec_dmd_acq_est.sv``, ``wfec_dmd_car_fit.sv``,
+       ``wfec_dmd_ctrl_conv.sv``, ``wfec_dmd_ctrl_fetch.sv``,
+       ``wfec_dmd_trk.sv``, ``wfec_dmd_ctrl_chan.sv``
      - ``default`` arm of the state machine
      - Every state has its own arm, so the default runs only on a random
        power-up value before reset.
+   * - ``wfec_dmd_car_fit.sv``
+     - ``alpha_table`` and ``beta_table``
+     - The constant functions run at elaboration only.
+   * - ``wfec_dmd_trk_interp.sv``
+     - ``lagrange_tap`` and ``build_table``
+     - The constant functions run at elaboration only.
+   * - ``wfec_dmd_ddc_sine.sv``
+     - ``default`` arm of the sine table
+     - The table has an arm for each of the 256 values of its index.
+   * - ``wfec_dmd_car_sin.sv``
+     - ``default`` arm of the quarter-wave table
+     - The argument is k or 256 - k for an 8-bit k, so it never exceeds 256,
+       the last arm.
+   * - ``wfec_dmd_ddc_load.sv``
+     - ``default`` arm of the load table
+     - ``CH_R`` refuses values outside 4 to 256, and the table has an arm for
+       each of them.
 
 Not measured
 ------------
 
 * Toggle, expression and state-transition coverage.
+* The wiring of ``wfec_dmd_top.sv`` and ``wfec_dmd_dma.sv``, which carry no
+  points.
 * Code that the simulated build leaves out: the SRAM macro path of the RAM
   wrappers (``WFEC_SRAM_MACROS``, checked by ``make ram-map``), the
   ```ifdef FORMAL`` block of ``wfec_enc.sv``.

@@ -104,7 +104,7 @@ timing closure or a routed result, and the known issues below say what is left.
 | recovery after an error or abort, to the completion write | within 2,000 cycles | 106 cycles at most over the bus, parity, watchdog and abort cases | `make test` (`builtin_err_*`) |
 | K = 512 convolutional job, four passes, Execute step | within 8,804 cycles | 8,756 cycles | `make test` (Viterbi unit testbench) |
 | TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles (7,025 before the LLR buffer's load port register) | `make test` (`enc_k6144_alone`) |
-| line and branch coverage of `rtl/`, top-level suite, second seeds and unit testbenches | at least 90 % each | 99.7 % of lines, 98.7 % of branch arms, 142 of 142 functional points hit; the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
+| line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 97.6 % of branch arms (engine 99.7 % and 98.8 %, demodulator 99.2 % and 96.2 %), 142 of 142 functional points hit, all of them in the engine; the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
 | mutants, every unit | each killed, proved equivalent or waived (at most two waived) | 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived (m31 and m34 from a rerun of the `wfec_vit` rows, see the CI row) | `make mutants` |
 | CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 30 minutes in all | with four layout runs on the machine: lint, test and elab in 174 s, ram-map 73 s, coverage 277 s, mutants 1,269 s, formal 2,324 s beside them, 2,501 s in all. That run failed on the proofs of m31 and m34, whose miters lacked the output client's new parity input; with the miters fixed, `make mutants MUTANT_UNITS=wfec_vit` proved both and killed m33 and m35 | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | release RTL synthesized: 343,197 cells, 9.95 mm2, 82 SRAM macros. Placed run, on the RTL before the Viterbi group select and the DMA write-buffer parity: +2.618 ns on the synthesized netlist, -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf` (-5.183 ns), then `wfec_vit` (-1.502 ns, before its change), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns); every other unit +0.36 ns or better | `make synth` |
