@@ -217,8 +217,8 @@ The demodulator's files are those named ``wfec_dmd_*``. The RAM wrappers, FIFOs
 and ``wfec_pkg.sv``, which both file lists name, are counted with the engine.
 ``wfec_dmd_top.sv`` and ``wfec_dmd_dma.sv`` contain only instances and
 continuous assignments, so they carry no points and are not in the table.
-Without its top-level cases the demodulator's figures are 3,646 lines (88.6 %)
-and 764 branch arms (89.0 %). The cases add the whole of ``wfec_dmd_dma_rd.sv``
+Without its top-level cases the demodulator's figures are 3,646 of the same
+4,115 lines (88.6 %) and 764 of 858 branch arms (89.0 %). The cases add the whole of ``wfec_dmd_dma_rd.sv``
 and ``wfec_dmd_dma_wr.sv``, which no unit testbench contains, and the rest of
 the controller's register, fetch, channel, halt and report code.
 
@@ -265,11 +265,12 @@ file                            code that never ran
 
 Apart from the ``default`` arms of ``wfec_dmd_ctrl_regs.sv``, the
 demodulator's code that never ran is reachable and is a gap in the tests. No
-case drives a gain or input level that clips the front end. The branch arms never taken in
-``wfec_dmd_trk_interp.sv`` are saturations of the interpolator output, and those
-in ``wfec_dmd_trk_loop.sv`` its clamps and a loop gain shift of zero. No case stops a burst during its carrier fit or while its
-descriptor is converted, halts with a descriptor read in flight, or injects a
-parity error on the response of a burst's last LLR write.
+case drives a gain or input level that clips the front end. The branch arms
+never taken in ``wfec_dmd_trk_interp.sv`` are saturations of the interpolator
+output, and those in ``wfec_dmd_trk_loop.sv`` its clamps and a loop gain shift
+of zero. No case stops a burst during its carrier fit or while its descriptor
+is converted, halts with a descriptor read in flight, or injects a parity error
+on the response of a burst's last LLR write.
 
 Unhit cover points
 ------------------
