@@ -312,8 +312,8 @@ module wfec_dmd_ctrl_chan
   assign o_busy = is_free != '1;
 
   // the channel and the last flag of a response are decoded by the caller
-  logic [CH_W:0] unused_resp;
-  assign unused_resp = {i_wr_resp.ch, i_wr_resp.last};
+  logic [CH_W-1:0] unused_resp;
+  assign unused_resp = i_wr_resp.ch;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(is_pending) <= 1);

@@ -70,7 +70,6 @@ module wfec_dmd_dma_wr
     logic [BEATS_W-1:0] req_beats;
     logic [CH_W-1:0] ch;
     logic [3:0] pad_bytes;
-    logic last;
   } burst_t;
 
   logic ready_r;
@@ -81,7 +80,6 @@ module wfec_dmd_dma_wr
   logic [BEATS_W-1:0] cur_beats_r, cur_beats_nxt;
   logic [CH_W-1:0] cur_ch_r, cur_ch_nxt;
   logic [3:0] cur_pad_r, cur_pad_nxt;
-  logic cur_last_r, cur_last_nxt;
   logic aw_valid_r, aw_valid_nxt;
   logic [AXI_AW-1:0] aw_addr_r, aw_addr_nxt;
   logic [LEN_W-1:0] aw_len_r, aw_len_nxt;
@@ -142,7 +140,6 @@ module wfec_dmd_dma_wr
     issue_burst.req_beats = cur_beats_r;
     issue_burst.ch = cur_ch_r;
     issue_burst.pad_bytes = cur_pad_r;
-    issue_burst.last = cur_last_r;
   end
 
   always_comb begin
@@ -153,7 +150,6 @@ module wfec_dmd_dma_wr
     cur_beats_nxt = cur_beats_r;
     cur_ch_nxt = cur_ch_r;
     cur_pad_nxt = cur_pad_r;
-    cur_last_nxt = cur_last_r;
     aw_valid_nxt = aw_valid_r;
     aw_addr_nxt = aw_addr_r;
     aw_len_nxt = aw_len_r;
@@ -167,7 +163,6 @@ module wfec_dmd_dma_wr
       cur_beats_nxt = BEATS_W'(RPT_BEATS);
       cur_ch_nxt = '0;
       cur_pad_nxt = '0;
-      cur_last_nxt = 1'b0;
     end
     if (take_llr) begin
       cur_valid_nxt = 1'b1;
@@ -177,7 +172,6 @@ module wfec_dmd_dma_wr
       cur_beats_nxt = i_llr_req.beats;
       cur_ch_nxt = i_llr_req.ch;
       cur_pad_nxt = i_llr_req.pad_bytes;
-      cur_last_nxt = i_llr_req.last;
     end
 
     if (aw_valid_r && i_awready) aw_valid_nxt = 1'b0;
@@ -286,7 +280,6 @@ module wfec_dmd_dma_wr
     o_resp.ch = b_head.ch;
     o_resp.beats = b_head.req_beats;
     o_resp.pad_bytes = b_head.pad_bytes;
-    o_resp.last = b_head.last;
     o_resp.err = resp_err_r || b_err;
   end
 
@@ -305,7 +298,6 @@ module wfec_dmd_dma_wr
       cur_beats_r <= '0;
       cur_ch_r <= '0;
       cur_pad_r <= '0;
-      cur_last_r <= 1'b0;
       aw_valid_r <= 1'b0;
       aw_addr_r <= '0;
       aw_len_r <= '0;
@@ -322,7 +314,6 @@ module wfec_dmd_dma_wr
       cur_beats_r <= cur_beats_nxt;
       cur_ch_r <= cur_ch_nxt;
       cur_pad_r <= cur_pad_nxt;
-      cur_last_r <= cur_last_nxt;
       aw_valid_r <= aw_valid_nxt;
       aw_addr_r <= aw_addr_nxt;
       aw_len_r <= aw_len_nxt;
@@ -356,7 +347,6 @@ module wfec_dmd_dma_wr
     i_bresp[0],
     w_head.req_beats,
     w_head.ch,
-    w_head.last,
     b_head.beats,
     w_count,
     b_count,

@@ -279,7 +279,6 @@ package wfec_dmd_pkg;
     logic [CH_W-1:0] ch;
     logic [4:0] beats;
     logic [3:0] pad_bytes;
-    logic last;
     logic err;
   } dmd_wr_resp_t;
 

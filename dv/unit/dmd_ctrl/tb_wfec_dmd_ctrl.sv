@@ -402,7 +402,6 @@ module tb_wfec_dmd_ctrl;
     wr_resp.ch = CH_W'(ch);
     wr_resp.beats = 5'(beats);
     wr_resp.pad_bytes = 4'(pad);
-    wr_resp.last = last;
     wr_resp.err = err;
     @(negedge clk);
     wr_resp_valid = 1'b0;
