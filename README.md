@@ -158,8 +158,8 @@ issues.
 | K = 512 convolutional job, four passes, Execute step | within 8,804 cycles | 8,756 cycles | `make test` (Viterbi unit testbench) |
 | TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles (7,025 before the LLR buffer's load port register) | `make test` (`enc_k6144_alone`) |
 | line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 97.6 % of branch arms (engine 99.7 % and 98.8 %, demodulator 99.2 % and 96.2 %), 142 of 142 functional points hit, all of them in the engine; the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
-| mutants, every unit | each killed, proved equivalent or waived (at most two waived) | 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived (m31 and m34 from a rerun of the `wfec_vit` rows, see the CI row) | `make mutants` |
-| CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 30 minutes in all | with four layout runs on the machine: lint, test and elab in 174 s, ram-map 73 s, coverage 277 s, mutants 1,269 s, formal 2,324 s beside them, 2,501 s in all. That run failed on the proofs of m31 and m34, whose miters lacked the output client's new parity input; with the miters fixed, `make mutants MUTANT_UNITS=wfec_vit` proved both and killed m33 and m35 | `.ci/run` |
+| mutants, every unit of both blocks | each killed, proved equivalent or waived (at most two waived) | engine: 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived; demodulator: 17 rows (m38 to m55 without m46), 17 killed. m38 and m51 first survived and are killed by `dmd_eight_channels` and by `dmd_err_overrun` (write responses held); m46 survived because the write response's last flag was read by nothing, so the flag was removed and the row went with its line | `make mutants` |
+| CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | CI_FIGURES | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | release RTL synthesized: 343,197 cells, 9.95 mm2, 82 SRAM macros. Placed run, on the RTL before the Viterbi group select and the DMA write-buffer parity: +2.618 ns on the synthesized netlist, -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf` (-5.183 ns), then `wfec_vit` (-1.502 ns, before its change), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns); every other unit +0.36 ns or better | `make synth` |
 | layout per unit, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not completed, see known issues. Worst setup slack after placement, clock-tree synthesis and global routing: `wfec_vit` +1.52, +1.48 ns; `wfec_siso` +2.40, +0.42, +0.36 ns; the rest at `WFEC_KMAX` 2048 -3.34, -1.19 ns | `make pnr` |
 | gate-level check of the release RTL's `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset | `make gls` |
@@ -192,10 +192,15 @@ is a known data corruption or hang.
 
 - The layout has not been completed and the engine does not yet meet 80 MHz
   after placement. `make pnr` lays out `wfec_vit` alone, `wfec_siso` alone and
-  the rest at `WFEC_KMAX` = 2048. Two attempts were made, and no run reached
-  the end of detailed routing within the time given to it, so routed figures,
-  DRC counts and the fast-corner hold slack are not known. The best figures,
-  worst setup slack at the slow corner:
+  the rest at `WFEC_KMAX` = 2048. Three attempts were made at `wfec_vit` and
+  `wfec_siso` and two at the rest, and no run reached the end of detailed
+  routing within the time given to it, so routed figures, DRC counts and the
+  fast-corner hold slack are not known. The third attempt (this RTL, three
+  threads each) repeated the figures below: `wfec_vit` (135,973 cells after
+  synthesis) was stopped in global routing, and `wfec_siso` (76,458 cells) in
+  the pin access of detailed routing, when the machine was needed for other
+  runs. The rest has not yet been split into runs of about 60,000 cells. The
+  best figures, worst setup slack at the slow corner:
 
   | run | after placement | after clock-tree synthesis | after global routing | last stage reached |
   |---|---|---|---|---|
