@@ -177,6 +177,7 @@ The demodulator's figures, against the targets of its plan:
 | UW detection, 64-symbol UW, W = 8, Es/N0 -1 dB, impairments of the plan, 10,000 bursts and 10,000 noise windows | at most 1e-3 missed and 1e-3 false, starts within half a symbol | 6 missed (6.0e-4), 3 false (3.0e-4), worst start 0.239 symbol; floating point 4 and 6 | `make accuracy-dmd` |
 | carrier slips, 2,487 data symbols, pilot blocks of 8 every 120, Es/N0 -0.43 dB, 10,000 bursts | at most 1e-3 of bursts | 3 (3.0e-4), rms phase error 6.3 degrees; floating point 3 | `make accuracy-dmd` |
 | coded loss into the turbo model, K = 1658, rate 1/3, 8 iterations, 1,000 frames a point, against ideal LLRs at FER 1e-2 | at most 0.5 dB, and at most 0.2 dB more with both neighbours 10 dB stronger at 1.4 Rs | 0.246 dB; with neighbours -0.038 dB more (within the spread of the two crossings); floating point 0.230 dB and +0.049 dB | `make accuracy-dmd` |
+| demodulator alone, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | not measured for the whole block: its first synthesis stopped in technology mapping when the session's runs ended. `wfec_dmd_acq` alone: 178,272 cells after synthesis (94,082 of them synthesis buffers), 9,038 flops, -3.571 ns on the synthesized netlist, -0.535 ns after global placement and repair (TNS -0.562 ns) on a correlator path that has since been registered and not timed again | `make synth-dmd` (`DMD_UNIT=acq`) |
 
 The turbo accuracy run quantizes channel LLRs as round(clip(4 x 2y/sigma^2,
 -31, 31)). The same scaling feeds every test case. The accuracy figures were
