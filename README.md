@@ -314,6 +314,11 @@ Demodulator:
   64 data symbols) is not run as a case.
 - The report queue's RAM is never written, because four reports fit in the
   prefetch queue of `wfec_fifo_ram` in front of it, so its area is wasted.
+- The demodulator has no SymbiYosys proof yet (one report per fetched
+  descriptor, report order per channel, the immediate-report bound and the
+  sample buffer's hold are held by concurrent assertions and the top-level
+  cases only), and no cover properties, so its functional coverage is empty.
+  Its line and branch figures are in `doc/coverage.rst`.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
   overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
   inputs of the burst-level run or accepted as any outcome the specification
