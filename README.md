@@ -222,7 +222,8 @@ is a known data corruption or hang.
   de-matcher's stop withdraws requests at that register, and the controller
   decodes the `ABORT` write and APB reads in the setup phase
   (`doc/architecture.rst`). `tc_throughput` is unchanged at 106,084 cycles.
-  Neither `make synth` nor `make pnr` has been run on this RTL; the changes
+  `make synth` on this RTL reached the synthesized netlist (+2.457 ns) but not
+  the end of global placement, and `make pnr` has not run on it. The changes
   were judged on the units alone, synthesized with Yosys and placed roughly
   with OpenROAD (global placement and buffering, no timing-driven steps), whose
   slack is far below the flow's and serves only to compare versions. The rate
