@@ -3,37 +3,24 @@ import argparse
 import concurrent.futures
 import hashlib
 import json
-import os
 import subprocess
 import sys
 from pathlib import Path
 
+import run_tests as suite
+from run_tests import read_known
+
 ROOT = Path(__file__).resolve().parents[1]
 BUILD = ROOT / 'build' / 'dmd_tb'
 CASES = ROOT / 'dv' / 'tests' / 'cases' / 'dmd'
-KNOWN = ROOT / 'dv' / 'tests' / 'known_failures.txt'
 FILELIST = ROOT / 'rtl' / 'wfec_dmd.f'
 TB_FILES = ['dv/tb/wfec_tb_pkg.sv', 'dv/tb/wfec_tb_apb_if.sv', 'dv/tb/wfec_tb_apb_pkg.sv',
             'dv/tb/wfec_tb_axi_mem.sv', 'dv/dmd_tb/wfec_dmd_tb_top.sv']
-VERILATOR = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal',
-             '-Wno-WIDTHEXPAND', '-Wno-WIDTHTRUNC', '--timescale', '1ns/1ps',
-             '--build-jobs', str(min(8, os.cpu_count() or 2)),
-             '--output-split-cfuncs', '2000',
-             '-MAKEFLAGS', 'OPT_FAST=-O1 OPT_GLOBAL=-O1']
+# the engine suite's Verilator options and known-failure list serve both suites
+VERILATOR = list(suite.VERILATOR)
 TIMEOUT = 900
 
 sys.path.insert(0, str(ROOT / 'dv' / 'model'))
-
-
-def read_known():
-    known = {}
-    if KNOWN.exists():
-        for line in KNOWN.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith('#'):
-                name, _, reason = line.partition(' ')
-                known[name] = reason.strip() or 'no reason given'
-    return known
 
 
 def sources():
@@ -141,7 +128,7 @@ def main():
                 fails += 1
                 print(f'FAIL {name}: {text}')
     if expected_fails:
-        print(f'{expected_fails} known failures, listed in {KNOWN.relative_to(ROOT)}')
+        print(f'{expected_fails} known failures, listed in {suite.KNOWN.relative_to(ROOT)}')
     print(f'{passes} passed, {fails} failed')
     return 0 if fails == 0 else 1
 
