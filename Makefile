@@ -188,24 +188,29 @@ synth-dmd: ram-map
 	$(PYTHON) scripts/synth_report.py --target synth-dmd $(DMD_REPORTS)/synth_stat.txt \
 	  $(DMD_LOGS)/sta_synth.log $(DMD_LOGS)/sta_place.log
 
-# layout runs, one after the other: each unit of PNR_UNITS alone (rest is the engine without
-# wfec_vit and wfec_siso, at a reduced KMAX set in syn/config.mk)
-PNR_UNITS ?= vit siso rest
+# layout runs, one after the other: wfec_vit and wfec_siso alone, and the three parts of the rest,
+# each synthesized from the engine at the reduced KMAX of syn/config.mk with the other units cut out
+PNR_UNITS ?= vit siso rest_cd rest_rl rest_ie
 PNR_CORES ?= 4
 ORFS_PNR = cd $(SYN_WORK) && MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(PNR_CORES)
-REST_SYNTH = $(SYN_WORK)/results/ihp-sg13g2/wfec_rest_synth/base
+PART_SYNTH = $(SYN_WORK)/results/ihp-sg13g2/wfec_$${unit}_synth/base
 
 pnr:
 	mkdir -p $(SYN_WORK)
 	@for unit in $(PNR_UNITS); do \
 	  echo "pnr: wfec_$$unit, log $(SYN_WORK)/pnr_$$unit.log"; \
-	  if [ $$unit = rest ]; then \
-	    $(ORFS_PNR) WFEC_PNR=rest_synth $(REST_SYNTH)/1_2_yosys.v > $(SYN_WORK)/pnr_$$unit.log 2>&1 && \
-	    $(ORFS_PNR) WFEC_PNR=rest_synth run-yosys RUN_YOSYS_ARGS="-c $(abspath syn/cut.tcl)" \
-	      WFEC_CUT_IN=$(REST_SYNTH)/1_2_yosys.v WFEC_CUT_OUT=$(REST_SYNTH)/1_2_cut.v \
-	      >> $(SYN_WORK)/pnr_$$unit.log 2>&1 || continue; \
-	  fi; \
+	  case $$unit in rest_*) \
+	    $(ORFS_PNR) WFEC_PNR=$${unit}_synth $(PART_SYNTH)/1_2_yosys.v > $(SYN_WORK)/pnr_$$unit.log 2>&1 && \
+	    $(ORFS_PNR) WFEC_PNR=$${unit}_synth run-yosys RUN_YOSYS_ARGS="-c $(abspath syn/cut.tcl)" \
+	      WFEC_CUT_IN=$(PART_SYNTH)/1_2_yosys.v WFEC_CUT_OUT=$(PART_SYNTH)/1_2_cut.v \
+	      >> $(SYN_WORK)/pnr_$$unit.log 2>&1 || continue;; \
+	  esac; \
+	  $(ORFS_PNR) WFEC_PNR=$$unit $(SYN_WORK)/results/ihp-sg13g2/wfec_$$unit/base/2_1_floorplan.odb \
+	    >> $(SYN_WORK)/pnr_$$unit.log 2>&1 && \
+	  $(ORFS_PNR) WFEC_PNR=$$unit run RUN_SCRIPT=$(abspath syn/pnr_cells.tcl) \
+	    RUN_LOG_NAME_STEM=pnr_cells > /dev/null 2>&1 && \
+	  grep '^cells after floorplan' $(SYN_WORK)/logs/ihp-sg13g2/wfec_$$unit/base/pnr_cells.log && \
 	  $(ORFS_PNR) WFEC_PNR=$$unit >> $(SYN_WORK)/pnr_$$unit.log 2>&1 && \
 	  $(ORFS_PNR) WFEC_PNR=$$unit run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) \
 	    RUN_LOG_NAME_STEM=pnr_sta > /dev/null 2>&1; \

@@ -1,6 +1,7 @@
 # WFEC_PNR selects the design: empty for the whole engine (synthesis only), vit or siso for one
-# unit alone, rest for the engine at a reduced KMAX, dmd for the whole demodulator and dmd_<unit>
-# for one demodulator unit alone (for example dmd_acq).
+# unit alone, rest_cd, rest_rl or rest_ie for a part of the rest of the engine at a reduced KMAX
+# (with _synth for its synthesis before the cut), dmd for the whole demodulator and dmd_<unit> for
+# one demodulator unit alone (for example dmd_acq).
 WFEC_PNR ?=
 
 export PLATFORM = ihp-sg13g2
@@ -18,6 +19,19 @@ else
 WFEC_FILELIST = $(WFEC_ROOT)/rtl/wfec.f
 endif
 
+# the engine's top-level units, and the parts of the rest that are laid out apart from wfec_vit and
+# wfec_siso: the controller with the DMA (and the top level's own gates), the rate de-matcher with
+# the LLR buffer, and the turbo sequencer with the interleaver and the encoders
+WFEC_UNITS = wfec_ctrl:u_ctrl wfec_dma:u_dma wfec_ratedm:u_ratedm wfec_llr_buf:u_llr_buf \
+  wfec_arp:u_arp wfec_siso:u_siso wfec_iter:u_iter wfec_enc:u_enc wfec_vit:u_vit
+WFEC_REST_PARTS = rest_cd rest_rl rest_ie
+WFEC_PART_rest_cd = wfec_ctrl:u_ctrl wfec_dma:u_dma
+WFEC_PART_rest_rl = wfec_ratedm:u_ratedm wfec_llr_buf:u_llr_buf
+WFEC_PART_rest_ie = wfec_iter:u_iter wfec_arp:u_arp wfec_enc:u_enc
+
+# reduced size of the LLR and extrinsic RAMs in the parts of the rest, still large enough for macros
+WFEC_REST_KMAX = 2048
+
 export VERILOG_FILES = $(addprefix $(WFEC_ROOT)/,$(shell grep -v -e '^ *//' -e '^ *\#' -e '^ *$$' $(WFEC_FILELIST)))
 export VERILOG_DEFINES = -DWFEC_SRAM_MACROS
 export SDC_FILE = $(WFEC_ROOT)/syn/constraint.sdc
@@ -33,17 +47,20 @@ else ifeq ($(WFEC_PNR),dmd)
 export DESIGN_NAME = wfec_dmd_top
 export DESIGN_NICKNAME = wfec_dmd
 WFEC_KEEP_INSTANCES = 1
-else ifeq ($(WFEC_PNR),rest_synth)
-# The engine without the Viterbi and MAP units, which are laid out alone. They stay black boxes
-# here and syn/cut.tcl turns their pins into ports of the rest.
+else ifneq ($(filter $(addsuffix _synth,$(WFEC_REST_PARTS)),$(WFEC_PNR)),)
+# A part of the rest is synthesized from the whole engine with every other unit a black box, and
+# syn/cut.tcl turns the black boxes' pins into ports of the part.
+WFEC_PART = $(patsubst %_synth,%,$(WFEC_PNR))
+WFEC_CUT = $(filter-out $(WFEC_PART_$(WFEC_PART)),$(WFEC_UNITS))
 export DESIGN_NAME = wfec_top
-export DESIGN_NICKNAME = wfec_rest_synth
+export DESIGN_NICKNAME = wfec_$(WFEC_PNR)
 export VERILOG_DEFINES += -DWFEC_KMAX=$(WFEC_REST_KMAX)
-export SYNTH_BLACKBOXES = wfec_vit wfec_siso
-else ifeq ($(WFEC_PNR),rest)
+export SYNTH_BLACKBOXES = $(foreach unit,$(WFEC_CUT),$(firstword $(subst :, ,$(unit))))
+export WFEC_CUT_UNITS = $(WFEC_CUT)
+else ifneq ($(filter $(WFEC_REST_PARTS),$(WFEC_PNR)),)
 export DESIGN_NAME = wfec_top
-export DESIGN_NICKNAME = wfec_rest
-export SYNTH_NETLIST_FILES = $(WORK_HOME)/results/$(PLATFORM)/wfec_rest_synth/base/1_2_cut.v
+export DESIGN_NICKNAME = wfec_$(WFEC_PNR)
+export SYNTH_NETLIST_FILES = $(WORK_HOME)/results/$(PLATFORM)/wfec_$(WFEC_PNR)_synth/base/1_2_cut.v
 else
 export DESIGN_NAME = wfec_$(WFEC_PNR)
 export DESIGN_NICKNAME = wfec_$(WFEC_PNR)
@@ -66,8 +83,6 @@ ifeq ($(WFEC_PNR),siso)
 export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
-# reduced size of the LLR and extrinsic RAMs in the rest run, still large enough for macros
-WFEC_REST_KMAX = 2048
 
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2

@@ -4,7 +4,15 @@ foreach lib $::env(LIB_FILES) {
   read_liberty -lib $lib
 }
 
-# Port directions of the units laid out alone come from their RTL. Their bodies are dropped.
+# WFEC_CUT_UNITS lists module:instance pairs of the units that other runs lay out
+set units {}
+foreach pair $::env(WFEC_CUT_UNITS) {
+  lassign [split $pair :] module instance
+  dict set units $module $instance
+}
+set modules [dict keys $units]
+
+# Port directions of the cut units come from their RTL. Their bodies are dropped.
 set root [file normalize [file dirname [info script]]/..]
 set sources {}
 foreach line [split [read [open $root/rtl/wfec.f]] "\n"] {
@@ -13,17 +21,24 @@ foreach line [split [read [open $root/rtl/wfec.f]] "\n"] {
     lappend sources $root/$line
   }
 }
-read_slang -D SYNTHESIS {*}$::env(VERILOG_DEFINES) --ignore-assertions \
-  --top wfec_vit --top wfec_siso {*}$sources
-blackbox wfec_vit wfec_siso
+set tops {}
+foreach module $modules {
+  lappend tops --top $module
+}
+read_slang -D SYNTHESIS {*}$::env(VERILOG_DEFINES) --ignore-assertions {*}$tops {*}$sources
+blackbox {*}$modules
 
 # the netlist gives the black boxes their local parameters, which the definitions above lack
 set handle [open $::env(WFEC_CUT_IN)]
 set netlist [read $handle]
 close $handle
-set count [regsub -all {\n  (wfec_vit|wfec_siso) #\((?:\n    \.\w+\([^()]*\),?)+\n  \) (u_[a-z_]+) \(} $netlist "\n  \\1 \\2 (" netlist]
-if {$count != 2} {
-  error "expected two black boxes in $::env(WFEC_CUT_IN), found $count"
+set alternatives [join $modules |]
+regsub -all "\n  ($alternatives) #\\((?:\n    \\.\\w+\\(\[^()\]*\\),?)+\n  \\) (u_\[a-z_\]+) \\(" \
+  $netlist "\n  \\1 \\2 (" netlist
+dict for {module instance} $units {
+  if {![regexp "\n  $module $instance \\(" $netlist]} {
+    error "black box $module $instance not found in $::env(WFEC_CUT_IN)"
+  }
 }
 set stripped [file rootname $::env(WFEC_CUT_OUT)]_in.v
 set handle [open $stripped w]
@@ -32,12 +47,19 @@ close $handle
 read_verilog $stripped
 hierarchy -top wfec_top
 
-# every pin of a cut unit becomes a port of the rest, named after the instance and pin
-expose -evert -sep _ wfec_top/c:u_vit wfec_top/c:u_siso
-select -assert-none wfec_top/t:wfec_vit wfec_top/t:wfec_siso
+# every pin of a cut unit becomes a port of the part, named after the instance and pin
+set cells {}
+set clock_pins {}
+dict for {module instance} $units {
+  lappend cells wfec_top/c:$instance
+  lappend clock_pins wfec_top/w:${instance}_i_clk wfec_top/w:${instance}_i_rst_n
+}
+expose -evert -sep _ {*}$cells
+foreach module $modules {
+  select -assert-none wfec_top/t:$module
+}
 
-# the units take clock and reset from the engine's own ports, not through the rest
-delete -port wfec_top/w:u_vit_i_clk wfec_top/w:u_vit_i_rst_n wfec_top/w:u_siso_i_clk \
-  wfec_top/w:u_siso_i_rst_n
+# the cut units take clock and reset from the engine's own ports, not through this part
+delete -port {*}$clock_pins
 opt_clean -purge
 write_verilog -noexpr -nohex -nodec -noattr $::env(WFEC_CUT_OUT)

@@ -9,18 +9,33 @@ configuration (`config.mk`) and one constraint file (`constraint.sdc`). The make
 | empty | `wfec_top` | `wfec` | `make synth`, whole engine, one module per top-level instance |
 | `vit` | `wfec_vit` | `wfec_vit` | `make pnr`, Viterbi unit alone |
 | `siso` | `wfec_siso` | `wfec_siso` | `make pnr`, MAP processors alone |
-| `rest_synth` | `wfec_top` | `wfec_rest_synth` | synthesis of the rest, `wfec_vit` and `wfec_siso` black boxes |
-| `rest` | `wfec_top` | `wfec_rest` | `make pnr`, layout of the rest from the cut netlist |
+| `rest_cd_synth`, `rest_rl_synth`, `rest_ie_synth` | `wfec_top` | `wfec_` and `WFEC_PNR` | synthesis of one part of the rest, every other unit a black box |
+| `rest_cd`, `rest_rl`, `rest_ie` | `wfec_top` | `wfec_` and `WFEC_PNR` | `make pnr`, layout of one part of the rest from its cut netlist |
 | `dmd` | `wfec_dmd_top` | `wfec_dmd` | `make synth-dmd`, whole demodulator, one module per top-level instance |
 | `dmd_<unit>` | `wfec_dmd_<unit>` | `wfec_dmd_<unit>` | `make synth-dmd DMD_UNIT=<unit>`, one demodulator unit alone |
 
-The rest is built at `WFEC_KMAX` = 2048 instead of 6144, which gives 512 symbol positions
-per lane (MMAX) and 64 LLR words. The LLR buffer (64 words of 224 bits) and the extrinsic RAM
-(512 words of 32 bits) still map to SRAM macros. The hard-decision RAMs (64 words of 40 bits)
-fall under the wrappers' 4,096-bit limit and are built from flops. `cut.tcl` removes the two black boxes from the
-synthesized netlist and brings each of their pins out as a port named after the instance and
-pin (for example `u_vit_o_done`), so that the layout of the rest is timed against the same
-port delays as the units.
+The rest of the engine is laid out in three parts, split at the top level's instances:
+
+| part | units |
+|---|---|
+| `rest_cd` | `wfec_ctrl`, `wfec_dma` and the top level's own gates |
+| `rest_rl` | `wfec_ratedm`, `wfec_llr_buf` |
+| `rest_ie` | `wfec_iter`, `wfec_arp`, `wfec_enc` |
+
+Each part is synthesized from `wfec_top` with every unit outside it a black box. `cut.tcl`
+removes the black boxes from the synthesized netlist and brings each of their pins out as a port
+named after the instance and pin (for example `u_vit_o_done`), so that every part is timed against
+the same port delays as `wfec_vit` and `wfec_siso`. The top level's own gates (the OR of the
+request and beat buses into the DMA, the generator start selection and the injection OR) stay in
+every part whose synthesis keeps them, so they are counted in more than one part.
+
+The parts of the rest are built at `WFEC_KMAX` = 2048 instead of 6144, which gives 512 symbol
+positions per lane (MMAX) and 64 LLR words. The LLR buffer (64 words of 224 bits) and the
+extrinsic RAM (512 words of 32 bits) still map to SRAM macros. The hard-decision RAMs (64 words of
+40 bits) fall under the wrappers' 4,096-bit limit and are built from flops.
+
+`make pnr` prints each part's cell count after the floorplan (synthesis buffers removed, tap cells
+and macros not counted) before its long stages.
 
 ## Constraints
 
