@@ -188,9 +188,9 @@ synth-dmd: ram-map
 	$(PYTHON) scripts/synth_report.py --target synth-dmd $(DMD_REPORTS)/synth_stat.txt \
 	  $(DMD_LOGS)/sta_synth.log $(DMD_LOGS)/sta_place.log
 
-# layout runs, one after the other: wfec_vit and wfec_siso alone, and the three parts of the rest,
-# each synthesized from the engine at the reduced KMAX of syn/config.mk with the other units cut out
-PNR_UNITS ?= vit siso rest_cd rest_rl rest_ie
+# layout runs, one after the other, of the parts of syn/config.mk: wfec_siso alone, wfec_vit in two
+# parts, and the rest of the engine in three parts at a reduced KMAX
+PNR_UNITS ?= siso vit_metric vit_rest rest_cd rest_rl rest_ie
 PNR_CORES ?= 4
 ORFS_PNR = cd $(SYN_WORK) && MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(PNR_CORES)
@@ -200,7 +200,7 @@ pnr:
 	mkdir -p $(SYN_WORK)
 	@for unit in $(PNR_UNITS); do \
 	  echo "pnr: wfec_$$unit, log $(SYN_WORK)/pnr_$$unit.log"; \
-	  case $$unit in rest_*) \
+	  case $$unit in rest_* | vit_rest) \
 	    $(ORFS_PNR) WFEC_PNR=$${unit}_synth $(PART_SYNTH)/1_2_yosys.v > $(SYN_WORK)/pnr_$$unit.log 2>&1 && \
 	    $(ORFS_PNR) WFEC_PNR=$${unit}_synth run-yosys RUN_YOSYS_ARGS="-c $(abspath syn/cut.tcl)" \
 	      WFEC_CUT_IN=$(PART_SYNTH)/1_2_yosys.v WFEC_CUT_OUT=$(PART_SYNTH)/1_2_cut.v \

@@ -40,6 +40,7 @@ rtl/wfec_iter.sv
 rtl/wfec_vit_acs.sv
 rtl/wfec_vit_best.sv
 rtl/wfec_vit_wb.sv
+rtl/wfec_vit_metric.sv
 rtl/wfec_vit.sv
 rtl/wfec_enc_circ.sv
 rtl/wfec_enc_trellis.sv

@@ -303,10 +303,6 @@ module wfec_vit
   end
 
   logic [DEC_W-1:0] dec;
-  logic [CC_STATES-1:0][PM_W-1:0] metric;
-  logic [CC_STATES-1:0][STATE_W-1:0] tag;
-  logic [CC_ACS-1:0][PM_W-1:0] group_metric;
-  logic [CC_ACS-1:0][PM_W-1:0] acs_diff;
   logic [2:0][STATE_W:0] gen;
 
   // The abort stays out of the acs enable, which reaches every metric flop. A step taken in the
@@ -317,43 +313,28 @@ module wfec_vit
   assign gen[1]  = i_job.g1;
   assign gen[2]  = i_job.cc_rate ? i_job.g2 : '0;
 
-  wfec_vit_acs #(
+  // metric array and best state search
+  wfec_vit_metric #(
       .STATE_W(STATE_W),
       .UNITS  (CC_ACS)
-  ) u_acs (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_clear       (i_start && state_r == VIT_IDLE),
-      .i_gen         (gen),
-      .i_bm_load     (llr_valid_r && busy),
-      .i_llr         (llr_r),
-      .i_acs         (acs_run),
-      .i_group       (group_r),
-      .i_next_group  (group_ahead_r),
-      .i_first_step  (first_step_r),
-      .o_dec         (dec),
-      .o_metric      (metric),
-      .o_tag         (tag),
-      .o_group_metric(group_metric),
-      .o_diff        (acs_diff)
-  );
-
-  // best state and best biting state, after every pass
-  wfec_vit_best #(
-      .STATE_W(STATE_W),
-      .UNITS  (CC_ACS)
-  ) u_best (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (state_r == VIT_SEARCH && feeding_r),
-      .i_group       (group_r),
-      .i_group_metric(group_metric),
-      .i_tag         (tag),
-      .o_done        (best_done),
-      .o_best        (best_state),
-      .o_best_bites  (best_bites),
-      .o_bite_any    (bite_any),
-      .o_bite_state  (bite_state)
+  ) u_metric (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_start && state_r == VIT_IDLE),
+      .i_gen       (gen),
+      .i_bm_load   (llr_valid_r && busy),
+      .i_llr       (llr_r),
+      .i_acs       (acs_run),
+      .i_group     (group_r),
+      .i_next_group(group_ahead_r),
+      .i_first_step(first_step_r),
+      .o_dec       (dec),
+      .i_search    (state_r == VIT_SEARCH && feeding_r),
+      .o_best_done (best_done),
+      .o_best      (best_state),
+      .o_best_bites(best_bites),
+      .o_bite_any  (bite_any),
+      .o_bite_state(bite_state)
   );
 
   // survivor RAM, decisions registered before the write
@@ -511,7 +492,7 @@ module wfec_vit
   assign o_result = o_done ? result_r : '0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_job, acs_diff, metric};
+  assign unused_inputs = ^i_job;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == VIT_IDLE);
@@ -539,9 +520,6 @@ module wfec_vit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r inside {VIT_PREP, VIT_RUN} || (state_r == VIT_SEARCH && feeding_r) |->
                    group_nxt == group_ahead_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == VIT_SEARCH && feeding_r |->
-                   group_metric == metric[int'(group_r)*CC_ACS+:CC_ACS]);
 
   // best survivor bites, per pass
   logic search_end;

@@ -1,7 +1,7 @@
-# WFEC_PNR selects the design: empty for the whole engine (synthesis only), vit or siso for one
-# unit alone, rest_cd, rest_rl or rest_ie for a part of the rest of the engine at a reduced KMAX
-# (with _synth for its synthesis before the cut), dmd for the whole demodulator and dmd_<unit> for
-# one demodulator unit alone (for example dmd_acq).
+# WFEC_PNR selects the design: empty for the whole engine (synthesis only), a layout part (siso,
+# vit_metric, vit_rest, rest_cd, rest_rl, rest_ie, a cut part with _synth for its synthesis before
+# the cut), dmd for the whole demodulator and dmd_<unit> for one demodulator unit alone (for
+# example dmd_acq).
 WFEC_PNR ?=
 
 export PLATFORM = ihp-sg13g2
@@ -19,15 +19,21 @@ else
 WFEC_FILELIST = $(WFEC_ROOT)/rtl/wfec.f
 endif
 
-# the engine's top-level units, and the parts of the rest that are laid out apart from wfec_vit and
-# wfec_siso: the controller with the DMA (and the top level's own gates), the rate de-matcher with
-# the LLR buffer, and the turbo sequencer with the interleaver and the encoders
+# the engine's top-level units, and the parts laid out apart: wfec_siso alone, wfec_vit as its
+# metric array with the best state search (vit_metric) and the rest of the unit (vit_rest), and the
+# rest of the engine in three parts, the controller with the DMA (and the top level's own gates),
+# the rate de-matcher with the LLR buffer, and the turbo sequencer with the interleaver and the
+# encoders. A part made by a cut is synthesized from its top with the units of WFEC_CUT_<part> black
+# boxes, whose pins syn/cut.tcl turns into ports.
 WFEC_UNITS = wfec_ctrl:u_ctrl wfec_dma:u_dma wfec_ratedm:u_ratedm wfec_llr_buf:u_llr_buf \
   wfec_arp:u_arp wfec_siso:u_siso wfec_iter:u_iter wfec_enc:u_enc wfec_vit:u_vit
 WFEC_REST_PARTS = rest_cd rest_rl rest_ie
-WFEC_PART_rest_cd = wfec_ctrl:u_ctrl wfec_dma:u_dma
-WFEC_PART_rest_rl = wfec_ratedm:u_ratedm wfec_llr_buf:u_llr_buf
-WFEC_PART_rest_ie = wfec_iter:u_iter wfec_arp:u_arp wfec_enc:u_enc
+WFEC_CUT_PARTS = $(WFEC_REST_PARTS) vit_rest
+WFEC_CUT_rest_cd = $(filter-out wfec_ctrl:u_ctrl wfec_dma:u_dma,$(WFEC_UNITS))
+WFEC_CUT_rest_rl = $(filter-out wfec_ratedm:u_ratedm wfec_llr_buf:u_llr_buf,$(WFEC_UNITS))
+WFEC_CUT_rest_ie = $(filter-out wfec_iter:u_iter wfec_arp:u_arp wfec_enc:u_enc,$(WFEC_UNITS))
+WFEC_CUT_vit_rest = wfec_vit_metric:u_metric
+WFEC_TOP_vit_rest = wfec_vit
 
 # reduced size of the LLR and extrinsic RAMs in the parts of the rest, still large enough for macros
 WFEC_REST_KMAX = 2048
@@ -47,18 +53,18 @@ else ifeq ($(WFEC_PNR),dmd)
 export DESIGN_NAME = wfec_dmd_top
 export DESIGN_NICKNAME = wfec_dmd
 WFEC_KEEP_INSTANCES = 1
-else ifneq ($(filter $(addsuffix _synth,$(WFEC_REST_PARTS)),$(WFEC_PNR)),)
-# A part of the rest is synthesized from the whole engine with every other unit a black box, and
-# syn/cut.tcl turns the black boxes' pins into ports of the part.
+else ifneq ($(filter $(addsuffix _synth,$(WFEC_CUT_PARTS)),$(WFEC_PNR)),)
 WFEC_PART = $(patsubst %_synth,%,$(WFEC_PNR))
-WFEC_CUT = $(filter-out $(WFEC_PART_$(WFEC_PART)),$(WFEC_UNITS))
-export DESIGN_NAME = wfec_top
+export DESIGN_NAME = $(or $(WFEC_TOP_$(WFEC_PART)),wfec_top)
 export DESIGN_NICKNAME = wfec_$(WFEC_PNR)
+ifneq ($(filter $(WFEC_REST_PARTS),$(WFEC_PART)),)
 export VERILOG_DEFINES += -DWFEC_KMAX=$(WFEC_REST_KMAX)
-export SYNTH_BLACKBOXES = $(foreach unit,$(WFEC_CUT),$(firstword $(subst :, ,$(unit))))
-export WFEC_CUT_UNITS = $(WFEC_CUT)
-else ifneq ($(filter $(WFEC_REST_PARTS),$(WFEC_PNR)),)
-export DESIGN_NAME = wfec_top
+endif
+export SYNTH_BLACKBOXES = $(foreach unit,$(WFEC_CUT_$(WFEC_PART)),$(firstword $(subst :, ,$(unit))))
+export WFEC_CUT_UNITS = $(WFEC_CUT_$(WFEC_PART))
+export WFEC_CUT_TOP = $(DESIGN_NAME)
+else ifneq ($(filter $(WFEC_CUT_PARTS),$(WFEC_PNR)),)
+export DESIGN_NAME = $(or $(WFEC_TOP_$(WFEC_PNR)),wfec_top)
 export DESIGN_NICKNAME = wfec_$(WFEC_PNR)
 export SYNTH_NETLIST_FILES = $(WORK_HOME)/results/$(PLATFORM)/wfec_$(WFEC_PNR)_synth/base/1_2_cut.v
 else

@@ -11,6 +11,7 @@ foreach pair $::env(WFEC_CUT_UNITS) {
   dict set units $module $instance
 }
 set modules [dict keys $units]
+set top $::env(WFEC_CUT_TOP)
 
 # Port directions of the cut units come from their RTL. Their bodies are dropped.
 set root [file normalize [file dirname [info script]]/..]
@@ -45,21 +46,21 @@ set handle [open $stripped w]
 puts -nonewline $handle $netlist
 close $handle
 read_verilog $stripped
-hierarchy -top wfec_top
+hierarchy -top $top
 
 # every pin of a cut unit becomes a port of the part, named after the instance and pin
 set cells {}
 set clock_pins {}
 dict for {module instance} $units {
-  lappend cells wfec_top/c:$instance
-  lappend clock_pins wfec_top/w:${instance}_i_clk wfec_top/w:${instance}_i_rst_n
+  lappend cells $top/c:$instance
+  lappend clock_pins $top/w:${instance}_i_clk $top/w:${instance}_i_rst_n
 }
 expose -evert -sep _ {*}$cells
 foreach module $modules {
-  select -assert-none wfec_top/t:$module
+  select -assert-none $top/t:$module
 }
 
-# the cut units take clock and reset from the engine's own ports, not through this part
+# the cut units take clock and reset from the top's own ports, not through this part
 delete -port {*}$clock_pins
 opt_clean -purge
 write_verilog -noexpr -nohex -nodec -noattr $::env(WFEC_CUT_OUT)

@@ -7,12 +7,21 @@ configuration (`config.mk`) and one constraint file (`constraint.sdc`). The make
 | `WFEC_PNR` | Top module | Flow nickname | Use |
 |---|---|---|---|
 | empty | `wfec_top` | `wfec` | `make synth`, whole engine, one module per top-level instance |
-| `vit` | `wfec_vit` | `wfec_vit` | `make pnr`, Viterbi unit alone |
+| `vit_metric` | `wfec_vit_metric` | `wfec_vit_metric` | `make pnr`, the Viterbi unit's metric array and best state search |
+| `vit_rest_synth` | `wfec_vit` | `wfec_vit_rest_synth` | synthesis of the Viterbi unit with `wfec_vit_metric` a black box |
+| `vit_rest` | `wfec_vit` | `wfec_vit_rest` | `make pnr`, the rest of the Viterbi unit (control, survivor RAM, traceback, write-back) |
 | `siso` | `wfec_siso` | `wfec_siso` | `make pnr`, MAP processors alone |
 | `rest_cd_synth`, `rest_rl_synth`, `rest_ie_synth` | `wfec_top` | `wfec_` and `WFEC_PNR` | synthesis of one part of the rest, every other unit a black box |
 | `rest_cd`, `rest_rl`, `rest_ie` | `wfec_top` | `wfec_` and `WFEC_PNR` | `make pnr`, layout of one part of the rest from its cut netlist |
 | `dmd` | `wfec_dmd_top` | `wfec_dmd` | `make synth-dmd`, whole demodulator, one module per top-level instance |
 | `dmd_<unit>` | `wfec_dmd_<unit>` | `wfec_dmd_<unit>` | `make synth-dmd DMD_UNIT=<unit>`, one demodulator unit alone |
+
+A layout run takes about an hour for 30,000 cells here, so a part must stay below about 60,000
+cells after the floorplan. `wfec_siso` (42,637 cells, 20 macros) is laid out whole. `wfec_vit`
+(75,420 cells, 10 macros) is split between its metric array with the best state search
+(`wfec_vit_metric`) and the rest of the unit. The metric array's wide buses (every state's
+metric and start tag) stay inside `wfec_vit_metric`, so the cut carries only the step controls,
+the branch metric inputs, 64 decision bits and the search result.
 
 The rest of the engine is laid out in three parts, split at the top level's instances:
 
@@ -23,9 +32,9 @@ The rest of the engine is laid out in three parts, split at the top level's inst
 | `rest_ie` | `wfec_iter`, `wfec_arp`, `wfec_enc` |
 
 Each part is synthesized from `wfec_top` with every unit outside it a black box. `cut.tcl`
-removes the black boxes from the synthesized netlist and brings each of their pins out as a port
+removes the black boxes from the synthesized netlist of the part's top and brings each of their pins out as a port
 named after the instance and pin (for example `u_vit_o_done`), so that every part is timed against
-the same port delays as `wfec_vit` and `wfec_siso`. The top level's own gates (the OR of the
+the same port delays as the units laid out whole. `vit_rest` is cut the same way from `wfec_vit`. The top level's own gates (the OR of the
 request and beat buses into the DMA, the generator start selection and the injection OR) stay in
 every part whose synthesis keeps them, so they are counted in more than one part.
 
