@@ -15,7 +15,8 @@ BUILD = ROOT / 'build' / 'dmd_tb'
 CASES = ROOT / 'dv' / 'tests' / 'cases' / 'dmd'
 FILELIST = ROOT / 'rtl' / 'wfec_dmd.f'
 TB_FILES = ['dv/tb/wfec_tb_pkg.sv', 'dv/tb/wfec_tb_apb_if.sv', 'dv/tb/wfec_tb_apb_pkg.sv',
-            'dv/tb/wfec_tb_axi_mem.sv', 'dv/dmd_tb/wfec_dmd_tb_top.sv']
+            'dv/tb/wfec_tb_axi_mem.sv', 'dv/dmd_tb/wfec_dmd_tb_top.sv',
+            'dv/dmd_tb/wfec_dmd_tb_cover.sv']
 # the engine suite's Verilator options and known-failure list serve both suites
 VERILATOR = list(suite.VERILATOR)
 TIMEOUT = 900
