@@ -111,16 +111,92 @@ exclusions apply to line and branch points only. Verilator ignores
 ``binsof`` and its ``get_coverage`` returns 0, so the covergroups use plain
 coverpoints and crosses and are read from the data file only.
 
-The functional points of the testbench are described in the test plan under
-Cover points.
+The engine's functional points are described in the test plan under Cover
+points, and the demodulator's in the next section.
+
+Demodulator cover points
+------------------------
+
+``dv/dmd_tb/wfec_dmd_tb_cover.sv`` is bound into the demodulator's top-level
+testbench. It decodes word 0 of each descriptor from the 4-beat read of the
+descriptor ring and word 0 of each report from its 4-beat write to the report
+ring, counted when the write response is OKAY. The ring set-up, ``RPT_HEAD``
+and each channel's ``CH_R`` are taken from the APB writes. A report is matched
+with the descriptor last fetched for its ring index, if the channel fields
+agree, and with the ``CH_R`` of that channel when the descriptor arrived.
+Points about the burst (``cg_dmd_burst``) are sampled only for reports with
+status 0. The other points watch the handshakes between the units inside
+``wfec_dmd_top``, and the aborts also read the state and ring index of each
+burst slot of the channel controllers.
+
+================================  ============================================  ==========================
+point                             bins or condition                             hit by
+================================  ============================================  ==========================
+``cp_status``                     report status 0 to 8                          ``dmd_one_burst``,
+                                                                                ``dmd_err_*``,
+                                                                                ``dmd_abort_*``,
+                                                                                ``dmd_missed_uw``,
+                                                                                ``dmd_late``
+``cp_r``                          R = 4, 8, 16, 32, 64, 128 and 256             ``dmd_one_burst`` (4),
+                                                                                ``dmd_eight_channels`` (8 to 64),
+                                                                                ``dmd_cov_slow_channels`` (128),
+                                                                                ``dmd_random_full_load`` (256)
+``cp_r_odd``                      an odd R, whose buffer samples are centred    ``dmd_cov_slow_channels``
+                                  between two input samples                     (R = 5)
+``x_uw_w``                        UW of 32, 48 and 64 symbols, each with W = 0  ``dmd_cov_slow_channels``
+                                  and W = 8
+``cp_pilots``                     without and with pilot blocks                 ``dmd_back_to_back``
+``cp_gain``                       measured and fixed LLR gain                   ``dmd_long_no_pilots``,
+                                                                                ``dmd_cov_slow_channels``
+``c_uw_window_first``,            UW found at the first or the last candidate   ``dmd_window_edges``
+``c_uw_window_last``              of a window with W of 1 or more
+``c_llr_saturated_positive``,     ``rnd(G16 * z, 16)`` above 31 or below -31    every case
+``c_llr_saturated_negative``      on a rail of a symbol into the demapper
+``c_report_ring_full``            distance from ``RPT_HEAD`` to ``RPT_TAIL``    ``dmd_full_ring``
+                                  equal to the ring size
+``c_sbuf_both_ports``,            both read ports of the sample buffer request  ``dmd_history_mix``,
+``c_sbuf_both_ports_acq_first``,  in one cycle, and each port is accepted       ``dmd_throughput_r8``
+``c_sbuf_both_ports_trk_first``   first
+``c_acq_deadline_tie``            the acquisition takes a burst while another   ``dmd_history_mix``
+                                  burst that takes part in the choice has the
+                                  same deadline
+``c_channel_disabled_busy``       a ``CH_ENABLE`` write clears the bit of a     ``dmd_disable``
+                                  channel with a burst pending, running or in
+                                  write-out
+``c_abort_queued``                an ``ABORT`` hit on a descriptor that waits   ``dmd_cov_slow_channels``
+                                  for dispatch
+``c_abort_pending``               an ``ABORT`` hit on a pending burst           ``dmd_abort_illegal``
+``c_abort_acquiring``             an ``ABORT`` hit on a running burst between   ``dmd_cov_abort_states``
+                                  its ``acq_taken`` and its ``acq_done``
+``c_abort_tracking``              an ``ABORT`` hit on a running burst whose     ``dmd_abort_running``
+                                  acquisition found its UW
+``c_abort_writing``               an ``ABORT`` hit on a burst in write-out      ``dmd_cov_abort_states``
+================================  ============================================  ==========================
+
+``dmd_cov_slow_channels`` runs a burst at R = 128 beside six bursts at R = 5,
+which cover the six pairs of UW length and W, and aborts a seventh descriptor
+that waits behind the channel's pending burst. Every burst of it is compared
+with the model.
+
+The case builder predicts the report of an abort before dispatch, while pending
+and while tracking, but not of an abort during the acquisition (words 1 to 5
+zero) or in write-out (every LLR byte written). ``dmd_cov_abort_states``
+therefore writes these two aborts as plain ``ABORT`` writes in a first phase
+that a reset ends. In that phase only the write addresses, the clear abort-miss
+bit after each abort and the arrival of each report within 2,000 cycles are
+checked, not the reports. The first abort is written about 40 cycles after the
+input sample that completes the burst's span, within its acquisition of 324
+cycles, and the second while write responses are held after the burst's last
+LLR request. The second phase runs one burst after the reset and compares it
+with the model.
 
 Results
 -------
 
 The figures below are from one ``make coverage`` run on this tree, with
-``JOBS=3``, from an empty build folder, in 348 s (115 s of builds, 229 s of
+``JOBS=2``, from an empty build folder, in 546 s (165 s of builds, 378 s of
 runs) on a machine shared with other jobs. Every run passed and left data:
-93 engine tests and second-seed runs, 29 demodulator cases and 9 unit scripts.
+93 engine tests and second-seed runs, 36 demodulator cases and 9 unit scripts.
 The figures change with the RTL and the tests, so the printout of the latest
 run is the reference.
 
@@ -144,7 +220,7 @@ file                          lines  line %  branches  branch %
 ``wfec_dma_wrc.sv``              68   100.0        22     100.0
 ``wfec_dmd_acq.sv``              97   100.0        40     100.0
 ``wfec_dmd_acq_cordic.sv``       46   100.0        22      95.5
-``wfec_dmd_acq_corr.sv``        209   100.0        58      98.3
+``wfec_dmd_acq_corr.sv``        211   100.0        58      98.3
 ``wfec_dmd_acq_est.sv``         345    99.4        70      94.3
 ``wfec_dmd_acq_sched.sv``        19   100.0         8     100.0
 ``wfec_dmd_car_fit.sv``         303    94.4        62      96.8
@@ -164,7 +240,7 @@ file                          lines  line %  branches  branch %
 ``wfec_dmd_ddc_sine.sv``        258   100.0         0         -
 ``wfec_dmd_demap.sv``           155   100.0        36      94.4
 ``wfec_dmd_dma_rd.sv``           21   100.0         8     100.0
-``wfec_dmd_dma_wr.sv``          111   100.0        32     100.0
+``wfec_dmd_dma_wr.sv``          104   100.0        32     100.0
 ``wfec_dmd_mf.sv``              160    98.8        44      95.5
 ``wfec_dmd_sbuf.sv``             67   100.0        32     100.0
 ``wfec_dmd_trk.sv``             167   100.0        40     100.0
@@ -201,7 +277,7 @@ file                          lines  line %  branches  branch %
 ``wfec_vit_best.sv``             43   100.0        12     100.0
 ``wfec_vit_wb.sv``               18   100.0         8     100.0
 ============================  =====  ======  ========  ========
-total                          7661    99.5      1998      97.6
+total                          7656    99.5      1998      97.6
 ============================  =====  ======  ========  ========
 
 The two designs separately:
@@ -210,21 +286,23 @@ The two designs separately:
 design          lines                   branch arms
 ==============  ======================  ======================
 engine          3,536 of 3,546, 99.7 %  1,126 of 1,140, 98.8 %
-demodulator     4,084 of 4,115, 99.2 %  825 of 858, 96.2 %
+demodulator     4,079 of 4,110, 99.2 %  825 of 858, 96.2 %
 ==============  ======================  ======================
 
 The demodulator's files are those named ``wfec_dmd_*``. The RAM wrappers, FIFOs
 and ``wfec_pkg.sv``, which both file lists name, are counted with the engine.
 ``wfec_dmd_top.sv`` and ``wfec_dmd_dma.sv`` contain only instances and
 continuous assignments, so they carry no points and are not in the table.
-Without its top-level cases the demodulator's figures are 3,646 of the same
-4,115 lines (88.6 %) and 764 of 858 branch arms (89.0 %). The cases add the whole of ``wfec_dmd_dma_rd.sv``
-and ``wfec_dmd_dma_wr.sv``, which no unit testbench contains, and the rest of
-the controller's register, fetch, channel, halt and report code.
+Without its top-level cases the demodulator's figures are 3,648 of the same
+4,110 lines (88.8 %) and 764 of 858 branch arms (89.0 %), from the unit
+testbenches' data files of the same run. The cases add the whole of
+``wfec_dmd_dma_rd.sv`` and ``wfec_dmd_dma_wr.sv``, which no unit testbench
+contains, and the rest of the controller's register, fetch, channel, halt and
+report code.
 
-Every one of the 142 functional points was hit. The demodulator's RTL and its
-testbenches contain no ``cover property`` or covergroup, so all 142 points
-belong to the engine.
+Every one of the 189 functional points was hit: 142 of the engine and 47 of
+the demodulator, all of the latter in ``dv/dmd_tb/wfec_dmd_tb_cover.sv``. The
+demodulator's RTL contains no ``cover property`` or covergroup.
 
 The lines that never ran are these:
 
