@@ -648,6 +648,12 @@ def _build_phase(spec, out_dir, prefix, first, last):
     script.write(regs.CH_ENABLE, enable)
     script.write(regs.CTRL, 1)
     first = [b for kind, b in timed.get(0, []) if kind == 'ring']
+    refill = spec.get('refill')
+    if refill:
+        if len(timed) > 1 or any(kind == 'event' for kind, _ in timed.get(0, [])):
+            raise ValueError('refilled rings take no timed doorbells or events')
+        later = [b for b in first if b['pointer'] >= case.ring_size]
+        first = [b for b in first if b['pointer'] < case.ring_size]
     for kind, event in timed.get(0, []):
         if kind == 'event' and event['kind'] == 'inject':
             script.write(regs.ERR_INJECT, event['group'])
@@ -661,6 +667,8 @@ def _build_phase(spec, out_dir, prefix, first, last):
 
     snapshots = []
     reported = 0
+    if refill:
+        reported = _refill(case, script, later, refill, snapshots, prefix, ring)
     for time in sorted(t for t in timed if t):
         # samples still in the lanes and the filter when the gap starts would meet a disable
         # or an injection at an unknown point, so the commands wait for them to drain
@@ -737,6 +745,33 @@ def _build_phase(spec, out_dir, prefix, first, last):
         'latency': spec.get('latency'), 'recovery': spec.get('recovery'),
     }
     return script.lines, expected
+
+
+def _refill(case, script, later, chunk, snapshots, prefix, ring):
+    """Firmware's ring service for more bursts than the ring holds, with every sample valid.
+
+    Chunk k is written into the slots of chunk k - ring / chunk once the reports of that
+    older chunk have arrived, so its slots have been fetched and the doorbell stays within
+    the ring. RPT_TAIL keeps moving while the script polls it, so the wait is for the
+    pointer to enter the window of chunk-sized steps that holds the count.
+    """
+    size = case.ring_size
+    modulus = 2 * size
+    if chunk & (chunk - 1) or size % chunk or chunk < 4:
+        raise ValueError(f'refill chunk {chunk} must be a power of two dividing the ring')
+    reported = 0
+    for low in range(size, len(case.bursts), chunk):
+        bs = [b for b in later if low <= b['pointer'] < low + chunk]
+        count = low + chunk - size
+        script.add('wait_reg', regs.RPT_TAIL, count % modulus, (modulus - chunk) & 0x1FF, 400000)
+        script.add('dump', f'{case.rpt_base:x}', f'{32 * size:x}',
+                   f'{prefix}rpt_{len(snapshots)}.hex')
+        snapshots.append({'file': f'{prefix}rpt_{len(snapshots)}.hex', 'from': reported,
+                          'to': count})
+        reported = count
+        script.write(regs.RPT_HEAD, count % modulus)
+        ring(bs)
+    return reported
 
 
 def build(spec, out_dir):
@@ -1116,7 +1151,7 @@ def throughput_spec(options):
         # channels 0 and 1 start with the shortest and the longest burst
         first = {0: low, 1: high}.get(c['ch'])
         while True:
-            pl = int(rng.choice([0, 8]))
+            pl = int(rng.choice([0, 8])) if options.get('pilots', True) else 0
             n = first or int(rng.integers(low, high + 1))
             first = None
             burst = {'ch': c['ch'], 'symbol': symbol, 'w': options.get('w', 8),
@@ -1138,15 +1173,18 @@ def throughput_spec(options):
             out += 128 * -(-(2 * burst['n'] + 16) // 128)
     bursts.sort(key=lambda b: (b['symbol'], b['ch']))
     log2 = options.get('ring_log2', 7)
-    if len(bursts) > 1 << log2:
+    if len(bursts) > 1 << log2 and not options.get('refill'):
         raise ValueError(f'{len(bursts)} bursts do not fit a ring of {1 << log2}')
 
     # the tail fills the stream up to exactly the given number of samples
     tail = options['cycles'] - max(_end_time(0, r, b) for b in bursts)
-    return {'seed': options['seed'], 'channels': channels, 'bursts': bursts,
+    spec = {'seed': options['seed'], 'channels': channels, 'bursts': bursts,
             'coef_sets': [{'rolloff': 0.25, 'droop_r': r}], 'ring': {'log2': log2},
             'axi': {'rd': 20, 'wr': 20}, 'tail': tail, 'check_time': True,
             'latency': options.get('latency')}
+    if options.get('refill'):
+        spec['refill'] = options['refill']
+    return spec
 
 
 def _may_end(e):
