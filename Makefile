@@ -253,8 +253,11 @@ accuracy:
 	$(PYTHON) dv/model/accuracy_turbo.py
 	$(PYTHON) dv/model/accuracy_viterbi.py
 
+# DMD_FIGURE=spacing runs the carrier slips at wider pilot spacings instead of the targets
+DMD_FIGURE ?= all
+DMD_JOBS ?= 4
 accuracy-dmd:
-	$(PYTHON) dv/model/accuracy_dmd.py all --jobs 4
+	$(PYTHON) dv/model/accuracy_dmd.py $(DMD_FIGURE) --jobs $(DMD_JOBS)
 
 clean:
 	rm -rf $(BUILD)

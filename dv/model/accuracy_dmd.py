@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from wfec_dmd_model import block, regs
 from wfec_dmd_model import descriptor as dsc
 from wfec_dmd_model import float_rx, frontend, mfilter
-from wfec_dmd_model.car import carrier
+from wfec_dmd_model.car import carrier, layout
 from wfec_dmd_model.channel import (KIND_DATA, Burst, Carrier, burst_layout, generate,
                                     quantize12, uw_symbols, uw_table)
 from wfec_dmd_model.sizes import ST_OK
@@ -55,6 +55,9 @@ MAX_EXTRA_DB = 0.2
 NEIGHBOUR_DB = 10.0
 NEIGHBOUR_SPACING = 1.4
 
+SPACINGS = [240, 512, 1024]
+SPACING_BURSTS = 2000
+
 SEED = 6180
 BURSTS = 10000
 FRAMES = 1000
@@ -82,13 +85,13 @@ def stream_position(time):
     return (time - float_rx.stream_origin(R)) / (2 * R)
 
 
-def symbols_of(n_data, pilots):
-    pl, pp = (PILOT_LEN, PILOT_PERIOD) if pilots else (0, 0)
+def symbols_of(n_data, pilots, period=PILOT_PERIOD):
+    pl, pp = (PILOT_LEN, period) if pilots else (0, 0)
     return len(burst_layout(n_data, UW_LEN, pl, pp)[0])
 
 
-def record_length(n_data, pilots):
-    return int(START + SPS * (WINDOW + symbols_of(n_data, pilots) + TAIL))
+def record_length(n_data, pilots, period=PILOT_PERIOD):
+    return int(START + SPS * (WINDOW + symbols_of(n_data, pilots, period) + TAIL))
 
 
 def neighbours(rng, esn0_db, n_data, pilots):
@@ -107,9 +110,10 @@ def neighbours(rng, esn0_db, n_data, pilots):
     return out
 
 
-def make_input(rng, esn0_db, n_data, pilots, bits=None, adjacent=False, present=True):
+def make_input(rng, esn0_db, n_data, pilots, bits=None, adjacent=False, present=True,
+               period=PILOT_PERIOD):
     """12-bit input samples of one burst at a random start in the window, and its truth."""
-    pl, pp = (PILOT_LEN, PILOT_PERIOD) if pilots else (0, 0)
+    pl, pp = (PILOT_LEN, period) if pilots else (0, 0)
     burst = Burst(start=START + rng.uniform(-WINDOW, WINDOW) * SPS, n_data=n_data,
                   esn0_db=esn0_db, pilot_len=pl, pilot_period=pp,
                   phase=rng.uniform(0, 2 * np.pi), freq=rng.uniform(-FREQ_SPAN, FREQ_SPAN),
@@ -117,21 +121,21 @@ def make_input(rng, esn0_db, n_data, pilots, bits=None, adjacent=False, present=
     carriers = [Carrier(NCO, R, [burst] if present else [])]
     if adjacent:
         carriers += neighbours(rng, esn0_db, n_data, pilots)
-    x, truths = generate(carriers, record_length(n_data, pilots), rng, table=TABLE)
+    x, truths = generate(carriers, record_length(n_data, pilots, period), rng, table=TABLE)
     xi, xq = quantize12(x)
     return xi, xq, (truths[0][0] if present else None)
 
 
-def channel_gain(esn0_db, n_data, pilots, adjacent):
+def channel_gain(esn0_db, n_data, pilots, adjacent, period=PILOT_PERIOD):
     """CH_GAIN that puts the buffer samples near 4096 rms over the burst."""
     rng = np.random.default_rng([SEED, 99])
-    xi, xq, _ = make_input(rng, esn0_db, n_data, pilots, adjacent=adjacent)
+    xi, xq, _ = make_input(rng, esn0_db, n_data, pilots, adjacent=adjacent, period=period)
     mi, mq = frontend.mix(xi, xq, frontend.nco_phases(NCO, len(xi)))
     taps = mfilter.taps(COEFFICIENTS) / 2**15
     yi = np.convolve(frontend.cic(mi, R).astype(np.float64), taps)[::2]
     yq = np.convolve(frontend.cic(mq, R).astype(np.float64), taps)[::2]
     first = NOMINAL + 2 * WINDOW
-    last = first + 2 * symbols_of(n_data, pilots)
+    last = first + 2 * symbols_of(n_data, pilots, period)
     level = math.sqrt(np.mean(yi[first:last] ** 2 + yq[first:last] ** 2))
     factor = BUFFER_RMS / level
     shift = max(0, math.ceil(-math.log2(factor)))
@@ -149,12 +153,12 @@ def settings_for(gain):
     return settings
 
 
-def run_fixed(settings, xi, xq, n_data, pilots):
+def run_fixed(settings, xi, xq, n_data, pilots, period=PILOT_PERIOD):
     """Whole fixed-point chain on one burst through its descriptor."""
     fields = dict(channel=0, w=WINDOW, uw_index=0, uw_length=2, start=START, n=n_data,
                   output=0)
     if pilots:
-        fields.update(pl=PILOT_LEN, pp=PILOT_PERIOD)
+        fields.update(pl=PILOT_LEN, pp=period)
     memory = block.Memory()
     memory.write(0, dsc.to_bytes(dsc.pack(**fields)))
     return block.run(settings, memory, xi, xq, 0, 1)[0]
@@ -164,9 +168,9 @@ def llr_of(expected):
     return llr_from_bytes(b''.join(bytes(data) for _, data in expected.writes))
 
 
-def applied_phase(expected, n_data):
+def applied_phase(expected, n_data, period=PILOT_PERIOD):
     """Carrier phase that the carrier unit removes from every data symbol, radians."""
-    kinds = symbol_kinds(UW_LEN, n_data, PILOT_LEN, PILOT_PERIOD)
+    kinds = symbol_kinds(UW_LEN, n_data, PILOT_LEN, period)
     zi = expected.symbols.i.copy()
     zq = expected.symbols.q.copy()
 
@@ -174,7 +178,7 @@ def applied_phase(expected, n_data):
     # data symbols never enter the fit
     zi[kinds == KIND_DATA] = 1 << 14
     zq[kinds == KIND_DATA] = 0
-    out = carrier(zi, zq, UW_BITS, n_data, PILOT_LEN, PILOT_PERIOD)
+    out = carrier(zi, zq, UW_BITS, n_data, PILOT_LEN, period)
     return -np.angle(out.i + 1j * out.q)
 
 
@@ -220,18 +224,22 @@ def detect_chunk(task):
 
 
 def slip_chunk(task):
-    _, index, count, gain = task
-    rng = np.random.default_rng([SEED, 2, index])
+    _, index, count, gain = task[:4]
+    period = task[4] if len(task) > 4 else PILOT_PERIOD
+
+    # the default figure keeps its own draws, and every spacing has its own
+    seed = [SEED, 2, index] if len(task) == 4 else [SEED, 6, period, index]
+    rng = np.random.default_rng(seed)
     settings = settings_for(gain)
-    kinds, known = burst_layout(N_DATA, UW_LEN, PILOT_LEN, PILOT_PERIOD)
+    kinds, known = burst_layout(N_DATA, UW_LEN, PILOT_LEN, period)
     data = kinds == KIND_DATA
     out = dict(bursts=count, slips=0, no_uw=0, touched=0, sq=0.0, float_slips=0,
                float_no_uw=0, float_touched=0, float_sq=0.0, fixed_s=0.0)
     rows, truth_phase = [], []
     for _ in range(count):
-        xi, xq, truth = make_input(rng, SLIP_ESN0, N_DATA, True)
+        xi, xq, truth = make_input(rng, SLIP_ESN0, N_DATA, True, period=period)
         began = time.time()
-        expected = run_fixed(settings, xi, xq, N_DATA, True)
+        expected = run_fixed(settings, xi, xq, N_DATA, True, period)
         out['fixed_s'] += time.time() - began
         phase = truth['carrier_phase'][data]
         truth_phase.append(phase)
@@ -240,21 +248,26 @@ def slip_chunk(task):
             out['no_uw'] += 1
             out['slips'] += 1
             continue
-        error = wrap(applied_phase(expected, N_DATA) - phase)
+        error = wrap(applied_phase(expected, N_DATA, period) - phase)
         share = np.mean(np.abs(error) > SLIP_ANGLE)
         out['slips'] += int(share > SLIP_SHARE)
         out['touched'] += int(share > 0)
         out['sq'] += float(np.mean(error ** 2))
 
-    result = float_rx.receive(np.stack(rows), np.full(count, FLOAT_NOMINAL), UW, WINDOW,
-                              RHO, kinds, known)
-    error = wrap(result.phase[:, data] - np.stack(truth_phase))
-    share = np.mean(np.abs(error) > SLIP_ANGLE, axis=1)
-    found = result.acq.detected
-    out['float_no_uw'] = int(np.sum(~found))
-    out['float_slips'] = int(np.sum(~found | (share > SLIP_SHARE)))
-    out['float_touched'] = int(np.sum(found & (share > 0)))
-    out['float_sq'] = float(np.sum(np.mean(error[found] ** 2, axis=1)))
+    fits = [('float_', float_rx.CarrierFit())]
+    if len(task) > 4:
+        lookahead = layout(UW_LEN, N_DATA, PILOT_LEN, period).lookahead
+        fits.append(('spec_', float_rx.CarrierFit(lookahead=lookahead)))
+    for prefix, fit in fits:
+        result = float_rx.receive(np.stack(rows), np.full(count, FLOAT_NOMINAL), UW, WINDOW,
+                                  RHO, kinds, known, fit)
+        error = wrap(result.phase[:, data] - np.stack(truth_phase))
+        share = np.mean(np.abs(error) > SLIP_ANGLE, axis=1)
+        found = result.acq.detected
+        out[prefix + 'no_uw'] = int(np.sum(~found))
+        out[prefix + 'slips'] = int(np.sum(~found | (share > SLIP_SHARE)))
+        out[prefix + 'touched'] = int(np.sum(found & (share > 0)))
+        out[prefix + 'sq'] = float(np.sum(np.mean(error[found] ** 2, axis=1)))
     return out
 
 
@@ -392,6 +405,36 @@ def figure_slips(args):
     return ok
 
 
+def figure_spacing(args):
+    """Carrier slips at pilot spacings above the targets' 120 symbols."""
+    ok = True
+    for period in args.spacings:
+        lay = layout(UW_LEN, N_DATA, PILOT_LEN, period)
+        gain = channel_gain(SLIP_ESN0, N_DATA, True, False, period)
+        tasks = [('spacing', i, n, gain, period) for i, n in chunks(args.bursts, skip=args.skip)]
+        began = time.time()
+        results = run_tasks(slip_chunk, tasks, args.jobs)
+        bursts = total(results, 'bursts')
+        print(f'Carrier slips: {bursts} bursts, Es/N0 {SLIP_ESN0} dB, {N_DATA} data symbols, '
+              f'UW {UW_LEN}, pilots {PILOT_LEN} per {period} ({lay.blocks} blocks, '
+              f'look-ahead {lay.lookahead}), CH_GAIN 0x{gain:04X}, seed {SEED}, '
+              f'{time.time() - began:.0f} s')
+        labels = (('fixed point', ''), ('float', 'float_'),
+                  (f'float, look-ahead {lay.lookahead}', 'spec_'))
+        for name, prefix in labels:
+            found = bursts - total(results, prefix + 'no_uw')
+            rms = math.degrees(math.sqrt(total(results, prefix + 'sq') / max(found, 1)))
+            print(rate_line(f'slipped, {name}', total(results, prefix + 'slips'), bursts)
+                  + f', no UW {total(results, prefix + "no_uw")}, any symbol beyond 45 deg '
+                  f'{total(results, prefix + "touched")}, rms error {rms:.2f} deg')
+        met = total(results, 'slips') <= RATE_LIMIT * bursts
+        print(f'pilots every {period}: {"PASS" if met else "FAIL"}')
+        ok &= met
+        sys.stdout.flush()
+    print('PASS' if ok else 'FAIL')
+    return ok
+
+
 def crossing(points):
     """Es/N0 where log10(FER) falls through 1e-2 and its standard error, or None."""
     for (x0, e0, n0), (x1, e1, n1) in zip(points, points[1:]):
@@ -475,8 +518,12 @@ def figure_coded(args):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument('figure', choices=('detect', 'slips', 'coded', 'all'))
-    parser.add_argument('--bursts', type=int, default=BURSTS)
+    parser.add_argument('figure', choices=('detect', 'slips', 'coded', 'all', 'spacing'),
+                        help='all runs detect, slips and coded; spacing runs on its own')
+    parser.add_argument('--bursts', type=int, default=None,
+                        help=f'{BURSTS} a figure, {SPACING_BURSTS} a spacing for spacing')
+    parser.add_argument('--spacings', type=int, nargs='+', default=SPACINGS,
+                        help='data symbols between pilot blocks for spacing')
     parser.add_argument('--skip', type=int, default=0,
                         help=f'bursts to leave out at the front, a multiple of {CHUNK}, so that '
                         'a long count can be run in parts')
@@ -491,11 +538,15 @@ def main():
     args = parser.parse_args()
     if args.skip % CHUNK:
         parser.error(f'--skip must be a multiple of {CHUNK}')
+    if args.bursts is None:
+        args.bursts = SPACING_BURSTS if args.figure == 'spacing' else BURSTS
+    if any(not 16 <= p <= 1024 for p in args.spacings):
+        parser.error('--spacings must lie in 16 to 1,024')
 
     ok = True
     for name, function in (('detect', figure_detect), ('slips', figure_slips),
-                           ('coded', figure_coded)):
-        if args.figure in (name, 'all'):
+                           ('coded', figure_coded), ('spacing', figure_spacing)):
+        if args.figure == name or args.figure == 'all' and name != 'spacing':
             ok &= function(args)
             sys.stdout.flush()
     return 0 if ok else 1
