@@ -55,7 +55,7 @@ MAX_EXTRA_DB = 0.2
 NEIGHBOUR_DB = 10.0
 NEIGHBOUR_SPACING = 1.4
 
-SPACINGS = [240, 512, 1024]
+SPACINGS = [128, 170, 240, 512, 1024]
 SPACING_BURSTS = 2000
 
 SEED = 6180
@@ -519,9 +519,10 @@ def figure_coded(args):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('figure', choices=('detect', 'slips', 'coded', 'all', 'spacing'),
-                        help='all runs detect, slips and coded; spacing runs on its own')
+                        help='all runs detect, slips and coded, and spacing runs alone')
     parser.add_argument('--bursts', type=int, default=None,
-                        help=f'{BURSTS} a figure, {SPACING_BURSTS} a spacing for spacing')
+                        help=f'bursts of each figure ({BURSTS}) or each spacing '
+                        f'({SPACING_BURSTS})')
     parser.add_argument('--spacings', type=int, nargs='+', default=SPACINGS,
                         help='data symbols between pilot blocks for spacing')
     parser.add_argument('--skip', type=int, default=0,
