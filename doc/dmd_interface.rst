@@ -1533,6 +1533,20 @@ release could free.
 The unit keeps ``w(j)`` modulo ``2**29``. This changes ``w * (2 t - C)`` by a
 multiple of ``2**29`` at most, so every phase ``ph`` is unchanged.
 
+Pilot spacing
+~~~~~~~~~~~~~
+
+The carrier slip limit (at most 1e-3 of bursts with more than 2 % of their
+data symbols derotated beyond 45 degrees, at Es/N0 = -0.43 dB with 2,487 data
+symbols, a 64-symbol UW and ``Pl = 8``) holds on the fixed-point model at
+``Pp = 120`` (``make accuracy-dmd``) and ``Pp = 128``
+(``make accuracy-dmd DMD_FIGURE=spacing``). 128 is the largest spacing
+measured at which it holds. Every ``Pp`` from 16 to 1,024 is accepted and
+processed as stated above, but a wider spacing shortens the look-ahead and
+leaves the UW frequency estimate to carry the phase across a whole spacing, so
+the slip rate rises steeply. The rates measured above 128 are listed with the
+known issues of the README.
+
 Throughput
 ~~~~~~~~~~
 
