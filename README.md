@@ -168,14 +168,16 @@ The demodulator's figures, against the targets of its plan:
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| every burst of the top-level cases against the bit-exact model, every LLR byte and report field | bit exact | 28 of 28 cases pass | `make test` (`dv/run_dmd_tests.py`) |
+| every burst of the top-level cases against the bit-exact model, every LLR byte and report field | bit exact | 36 of 36 cases pass | `make test` (`dv/run_dmd_tests.py`) |
 | eight channels at R = 8 and four at R = 4, every input cycle valid, back-to-back bursts (4-symbol guards, 64-symbol UWs, 64 to 2,048 data symbols), AXI latency 20, 200,000 cycles | no overrun, no late burst, no lost sample, bit exact | met: 41 and 47 bursts bit exact, no late burst or overrun, `TIME_LO` 200,000 | `make test` (`dmd_throughput_r8`, `dmd_throughput_r4`) |
-| report latency from the input sample that ends the last data symbol, every burst of both throughput cases | 16 symbol periods plus 8,000 cycles | 1,043 cycles at R = 8, 1,181 cycles at R = 4 (worst) | `make test` (same cases) |
+| the acquisition budget's mix: four channels at R = 4, every input cycle valid, back-to-back bursts of 64 data symbols without pilots (4-symbol guards, 64-symbol UWs, W = 8), AXI latency 20, 200,000 cycles, the descriptor ring refilled while the samples play | no overrun, no late burst, no lost sample, bit exact | met: 368 bursts bit exact (one every 543 cycles on average, against 528 in the budget), no late burst or overrun, `TIME_LO` 200,000 | `make test` (`dmd_throughput_r4_short`) |
+| report latency from the input sample that ends the last data symbol, every burst of the three throughput cases | 16 symbol periods plus 8,000 cycles | 1,043 cycles at R = 8, 1,181 cycles at R = 4, 1,395 cycles at R = 4 with 64 data symbols (worst) | `make test` (same cases) |
 | history at the mix of the design review (one channel at R = 4, seven at R = 28, windows closing together) | no overrun | met, 24 bursts bit exact; the bound for every mix is in Sample buffer of `doc/dmd_interface.rst` | `make test` (`dmd_history_mix`) |
 | acquisition of a 64-symbol UW with W = 8 | at most 384 cycles | 324 cycles (328 with read backpressure) | `make test` (`dv/unit/dmd_acq`) |
-| recovery after a bus error, parity error, illegal parameters or abort, to the report | within 2,000 cycles | 31 cycles at most; the watchdog at most 58; not measurable at the ports for an overrun and for the report buffer's parity (a halt) | `make test` (`dmd_err_*`, `dmd_abort_illegal`) |
+| recovery after a bus error, parity error, illegal parameters or abort, to the report | within 2,000 cycles | 33 cycles at most (an abort of a running burst); the watchdog at most 58; not measurable at the ports for an overrun and for the report buffer's parity (a halt) | `make test` (`dmd_err_*`, `dmd_abort_illegal`, `dmd_abort_running_recovery`) |
 | UW detection, 64-symbol UW, W = 8, Es/N0 -1 dB, impairments of the plan, 10,000 bursts and 10,000 noise windows | at most 1e-3 missed and 1e-3 false, starts within half a symbol | 6 missed (6.0e-4), 3 false (3.0e-4), worst start 0.239 symbol; floating point 4 and 6 | `make accuracy-dmd` |
 | carrier slips, 2,487 data symbols, pilot blocks of 8 every 120, Es/N0 -0.43 dB, 10,000 bursts | at most 1e-3 of bursts | 3 (3.0e-4), rms phase error 6.3 degrees; floating point 3 | `make accuracy-dmd` |
+| carrier slips as above at wider pilot spacings, 2,000 bursts each | none in the plan (its limit of 1e-3 applied to every spacing the descriptor allows) | met at 128 (1 burst); missed at 170, 240, 512 and 1,024, see known issues | `make accuracy-dmd DMD_FIGURE=spacing` |
 | coded loss into the turbo model, K = 1658, rate 1/3, 8 iterations, 1,000 frames a point, against ideal LLRs at FER 1e-2 | at most 0.5 dB, and at most 0.2 dB more with both neighbours 10 dB stronger at 1.4 Rs | 0.246 dB; with neighbours -0.038 dB more (within the spread of the two crossings); floating point 0.230 dB and +0.049 dB | `make accuracy-dmd` |
 | demodulator alone, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | not measured for the whole block: its first synthesis stopped in technology mapping when the session's runs ended. `wfec_dmd_acq` alone: 178,272 cells after synthesis (94,082 of them synthesis buffers), 9,038 flops, -3.571 ns on the synthesized netlist, -0.535 ns after global placement and repair (TNS -0.562 ns) on a correlator path that has since been registered and not timed again | `make synth-dmd` (`DMD_UNIT=acq`) |
 
@@ -302,17 +304,25 @@ Demodulator:
 - The carrier unit checks the frequency before its first pilot block instead
   of the floating-point study's test of the first block shifted by a whole
   turn, which is heavier in hardware. It slipped 4 of the study's 10,000
-  bursts against 2, both within the limit. Pilot spacing well above 120
-  symbols leaves less than one turn of margin for either method.
+  bursts against 2, both within the limit.
+- Carrier slips miss the 1e-3 limit for pilot spacings that the descriptor
+  allows above 128 data symbols, because the look-ahead falls from 3 blocks
+  to 2, 1 and 0 and the UW frequency estimate must carry the phase across a
+  whole spacing. At Es/N0 = -0.43 dB with 2,487 data symbols, pilot blocks of
+  8 and 2,000 bursts a spacing, the fixed-point model slipped 1 burst at 128
+  (look-ahead 3), 10 at 170 (look-ahead 2, 5.0e-3), 91 at 240 (look-ahead 1,
+  4.6e-2), 1,604 at 512 and 1,813 at 1,024 (look-ahead 0, 0.80 and 0.91). The
+  floating-point receiver with its look-ahead of 3 slipped 1, 3, 36, 508 and
+  1,151, and with the look-ahead of the specification 1, 8, 57, 1,598 and
+  1,809, so the misses come from the look-ahead that the 512-symbol store
+  allows, not from the fixed-point arithmetic (`make accuracy-dmd
+  DMD_FIGURE=spacing`).
 - The LLR gain is biased low at high Es/N0, because the noise estimate at
   acquisition includes the interference from the off-grid candidate (about
   8.4 dB estimated at 12 dB in one run).
 - Recovery within 2,000 cycles is not measured at the ports for an overrun or
   for a parity error in the report queue (which halts the block), and the
   watchdog figure is an upper bound.
-- The throughput cases draw data lengths uniformly from 64 to 2,048 symbols,
-  so the acquisition-heaviest mix of the budget (four channels at R = 4 with
-  64 data symbols) is not run as a case.
 - The report queue's RAM is never written, because four reports fit in the
   prefetch queue of `wfec_fifo_ram` in front of it, so its area is wasted.
 - The demodulator has no SymbiYosys proof yet (one report per fetched
