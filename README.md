@@ -317,6 +317,10 @@ Demodulator:
   1,809, so the misses come from the look-ahead that the 512-symbol store
   allows, not from the fixed-point arithmetic (`make accuracy-dmd
   DMD_FIGURE=spacing`).
+  The floating-point study's whole-turn test on the first block was not built
+  for these spacings, because it settles only the first block's ambiguity and
+  the floating-point receiver already misses at 170 and above with three
+  blocks of look-ahead.
 - The LLR gain is biased low at high Es/N0, because the noise estimate at
   acquisition includes the interference from the off-grid candidate (about
   8.4 dB estimated at 12 dB in one run).
