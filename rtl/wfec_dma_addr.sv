@@ -3,7 +3,7 @@ module wfec_dma_addr
 #(
     parameter int unsigned CLIENTS = 3,
     parameter int unsigned LEN_W   = $clog2(AXI_MAX_BEATS),
-    parameter int unsigned CLI_W   = $clog2(CLIENTS)
+    parameter int unsigned CLI_W   = CLIENTS > 1 ? $clog2(CLIENTS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -33,6 +33,8 @@ rtl/wfec_dmd_ctrl_chan.sv
 rtl/wfec_dmd_ctrl_rpt.sv
 rtl/wfec_dmd_ctrl_halt.sv
 rtl/wfec_dmd_ctrl.sv
+rtl/wfec_dma_split.sv
+rtl/wfec_dma_addr.sv
 rtl/wfec_dmd_dma_rd.sv
 rtl/wfec_dmd_dma_wr.sv
 rtl/wfec_dmd_dma.sv

@@ -44,16 +44,16 @@ module wfec_dmd_dma_rd
   localparam int unsigned BUF_CW = $clog2(BUF_DEPTH + 1);
   localparam int unsigned OUT_W = $clog2(AXI_MAX_RD + 1);
   localparam int unsigned ENTRY_W = AXI_DW + 3;
-  localparam logic [2:0] SIZE_8 = 3'd3;
-  localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam logic [3:0] CACHE_MOD = 4'b0010;
-  localparam logic [2:0] PROT_NS = 3'b010;
+  localparam int unsigned LEN_W = $clog2(AXI_MAX_BEATS);
 
   logic ready_r;
-  logic ar_valid_r, ar_valid_nxt;
-  logic [AXI_AW-1:0] ar_addr_r, ar_addr_nxt;
   logic [OUT_W-1:0] out_r, out_nxt;
 
+  logic accept;
+  logic issue;
+  logic addr_take;
+  logic addr_grant;
+  logic ar_valid;
   logic push;
   logic pop;
   logic [ENTRY_W-1:0] push_entry;
@@ -64,36 +64,52 @@ module wfec_dmd_dma_rd
   logic [BUF_CW-1:0] count;
   logic [BUF_CW+OUT_W:0] reserved;
 
-  // a read is asked for only when its beats fit in the buffer
+  // a read is asked for only when its beats fit in the buffer, and one address waits at a time
   assign reserved = (BUF_CW + OUT_W + 1)'(count) +
                     (BUF_CW + OUT_W + 1)'(out_r) * (BUF_CW + OUT_W + 1)'(DESC_BEATS);
-  assign o_req_ready = ready_r && !ar_valid_r && 32'(out_r) < AXI_MAX_RD &&
-                       32'(reserved) + DESC_BEATS <= BUF_DEPTH;
+  assign accept = ready_r && !ar_valid && 32'(out_r) < AXI_MAX_RD &&
+                  32'(reserved) + DESC_BEATS <= BUF_DEPTH;
+  assign o_req_ready = accept;
+
+  // a descriptor is one aligned burst, so the request goes to the address channel unsplit
+  wfec_dma_addr #(
+      .CLIENTS(1),
+      .LEN_W  (LEN_W)
+  ) u_addr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_req_valid),
+      .i_addr (i_req_addr),
+      .i_len  (LEN_W'(DESC_BEATS - 1)),
+      .i_hold (!accept),
+      .o_take (addr_take),
+      .o_issue(issue),
+      .o_grant(addr_grant),
+      .o_id   (o_arid),
+      .o_addr (o_araddr),
+      .o_len  (o_arlen),
+      .o_size (o_arsize),
+      .o_burst(o_arburst),
+      .o_lock (o_arlock),
+      .o_cache(o_arcache),
+      .o_prot (o_arprot),
+      .o_valid(ar_valid),
+      .i_ready(i_arready)
+  );
 
   always_comb begin
-    ar_valid_nxt = ar_valid_r;
-    ar_addr_nxt = ar_addr_r;
     out_nxt = out_r;
-    if (i_req_valid && o_req_ready) begin
-      ar_valid_nxt = 1'b1;
-      ar_addr_nxt = i_req_addr;
-      out_nxt = out_nxt + OUT_W'(1);
-    end
-    if (ar_valid_r && i_arready) ar_valid_nxt = 1'b0;
+    if (issue) out_nxt = out_nxt + OUT_W'(1);
     if (i_rvalid && o_rready && i_rlast) out_nxt = out_nxt - OUT_W'(1);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
-      ar_valid_r <= 1'b0;
-      ar_addr_r <= '0;
-      out_r <= '0;
+      out_r   <= '0;
     end else begin
       ready_r <= 1'b1;
-      ar_valid_r <= ar_valid_nxt;
-      ar_addr_r <= ar_addr_nxt;
-      out_r <= out_nxt;
+      out_r   <= out_nxt;
     end
   end
 
@@ -126,20 +142,13 @@ module wfec_dmd_dma_rd
   assign o_beat_err = o_beat_resp[1];
   assign o_beat_parity = head_rerr;
 
-  assign o_arid = '0;
-  assign o_araddr = ar_addr_r;
-  assign o_arlen = 8'(DESC_BEATS - 1);
-  assign o_arsize = SIZE_8;
-  assign o_arburst = BURST_INCR;
-  assign o_arlock = 1'b0;
-  assign o_arcache = CACHE_MOD;
-  assign o_arprot = PROT_NS;
-  assign o_arvalid = ar_valid_r && i_rst_n;
+  assign o_arvalid = ar_valid && i_rst_n;
   assign o_rready = ready_r && i_rst_n;
-  assign o_idle = !ar_valid_r && out_r == '0 && empty && count == '0;
+  assign o_idle = !ar_valid && out_r == '0 && empty && count == '0;
 
-  logic [AXI_IDW-1:0] unused_rid;
-  assign unused_rid = i_rid;
+  // one client, so its take is the issue
+  logic unused;
+  assign unused = ^{i_rid, addr_take, addr_grant};
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !full);

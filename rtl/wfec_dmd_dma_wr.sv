@@ -57,10 +57,6 @@ module wfec_dmd_dma_wr
   localparam int unsigned RPT_BEATS = RPT_BYTES / AXI_SW;
   localparam int unsigned RPT_BEAT_W = $clog2(RPT_BEATS);
   localparam logic [AXI_IDW-1:0] WRITE_ID = AXI_IDW'(1);
-  localparam logic [2:0] SIZE_8 = 3'd3;
-  localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam logic [3:0] CACHE_MOD = 4'b0010;
-  localparam logic [2:0] PROT_NS = 3'b010;
 
   // one axi burst of a request, in issue order
   typedef struct packed {
@@ -73,16 +69,10 @@ module wfec_dmd_dma_wr
   } burst_t;
 
   logic ready_r;
-  logic cur_valid_r, cur_valid_nxt;
   logic cur_report_r, cur_report_nxt;
-  logic [AXI_AW-1:0] cur_addr_r, cur_addr_nxt;
-  logic [BEATS_W-1:0] cur_left_r, cur_left_nxt;
   logic [BEATS_W-1:0] cur_beats_r, cur_beats_nxt;
   logic [CH_W-1:0] cur_ch_r, cur_ch_nxt;
   logic [3:0] cur_pad_r, cur_pad_nxt;
-  logic aw_valid_r, aw_valid_nxt;
-  logic [AXI_AW-1:0] aw_addr_r, aw_addr_nxt;
-  logic [LEN_W-1:0] aw_len_r, aw_len_nxt;
   logic [OUT_W-1:0] out_r, out_nxt;
   logic [BEATS_W-1:0] wbeat_r, wbeat_nxt;
   logic bad_r, bad_nxt;
@@ -91,10 +81,17 @@ module wfec_dmd_dma_wr
 
   logic take_rpt;
   logic take_llr;
-  logic [BEATS_W-1:0] room;
-  logic [BEATS_W-1:0] burst_beats;
+  wfec_pkg::dma_req_t load_req;
+  logic cur_valid;
+  logic [AXI_AW-1:0] burst_addr;
+  logic [LEN_W-1:0] burst_len;
   logic burst_final;
+  logic hold;
   logic issue;
+  logic aw_valid;
+  logic addr_take;
+  logic addr_grant;
+  logic [AXI_IDW-1:0] addr_id;
   burst_t issue_burst;
   burst_t w_head;
   burst_t b_head;
@@ -117,73 +114,100 @@ module wfec_dmd_dma_wr
   logic [$clog2(AXI_MAX_WR+2)-1:0] parity_count;
 
   // requests, reports first
-  assign take_rpt = ready_r && !cur_valid_r && i_rpt_valid;
-  assign take_llr = ready_r && !cur_valid_r && !i_rpt_valid && i_llr_valid;
+  assign take_rpt = ready_r && !cur_valid && i_rpt_valid;
+  assign take_llr = ready_r && !cur_valid && !i_rpt_valid && i_llr_valid;
   assign o_rpt_ready = take_rpt;
   assign o_llr_ready = take_llr;
   assign o_llr_take = take_llr;
   assign o_llr_take_ch = i_llr_req.ch;
   assign o_llr_take_last = i_llr_req.last;
 
+  always_comb begin
+    load_req = '0;
+    if (take_rpt) begin
+      load_req.addr  = i_rpt_addr;
+      load_req.bytes = wfec_pkg::BYTES_W'(RPT_BYTES);
+    end else begin
+      load_req.addr  = i_llr_req.addr;
+      load_req.bytes = wfec_pkg::BYTES_W'(i_llr_req.beats) << BEAT_LSB;
+    end
+  end
+
   // split at 128-byte boundaries
-  assign room = BEATS_W'(AXI_MAX_BEATS) - BEATS_W'(cur_addr_r[BEAT_LSB+:LEN_W]);
-  assign burst_final = cur_left_r <= room;
-  assign burst_beats = burst_final ? cur_left_r : room;
-  assign issue = cur_valid_r && (!aw_valid_r || i_awready) && 32'(out_r) < AXI_MAX_WR &&
-                 !w_full && !b_full;
+  wfec_dma_split #(
+      .LEN_W(LEN_W)
+  ) u_split (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_load (take_rpt || take_llr),
+      .i_req  (load_req),
+      .i_take (issue),
+      .i_stop (1'b0),
+      .o_busy (cur_valid),
+      .o_addr (burst_addr),
+      .o_len  (burst_len),
+      .o_final(burst_final)
+  );
+
+  // bursts to the address channel while both order fifos have room
+  assign hold = 32'(out_r) >= AXI_MAX_WR || w_full || b_full;
+
+  wfec_dma_addr #(
+      .CLIENTS(1),
+      .LEN_W  (LEN_W)
+  ) u_addr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cur_valid),
+      .i_addr (burst_addr),
+      .i_len  (burst_len),
+      .i_hold (hold),
+      .o_take (addr_take),
+      .o_issue(issue),
+      .o_grant(addr_grant),
+      .o_id   (addr_id),
+      .o_addr (o_awaddr),
+      .o_len  (o_awlen),
+      .o_size (o_awsize),
+      .o_burst(o_awburst),
+      .o_lock (o_awlock),
+      .o_cache(o_awcache),
+      .o_prot (o_awprot),
+      .o_valid(aw_valid),
+      .i_ready(i_awready)
+  );
 
   always_comb begin
     issue_burst = '0;
     issue_burst.report = cur_report_r;
     issue_burst.final_burst = burst_final;
-    issue_burst.beats = burst_beats;
+    issue_burst.beats = BEATS_W'(burst_len) + BEATS_W'(1);
     issue_burst.req_beats = cur_beats_r;
     issue_burst.ch = cur_ch_r;
     issue_burst.pad_bytes = cur_pad_r;
   end
 
   always_comb begin
-    cur_valid_nxt = cur_valid_r;
     cur_report_nxt = cur_report_r;
-    cur_addr_nxt = cur_addr_r;
-    cur_left_nxt = cur_left_r;
     cur_beats_nxt = cur_beats_r;
     cur_ch_nxt = cur_ch_r;
     cur_pad_nxt = cur_pad_r;
-    aw_valid_nxt = aw_valid_r;
-    aw_addr_nxt = aw_addr_r;
-    aw_len_nxt = aw_len_r;
     out_nxt = out_r;
 
     if (take_rpt) begin
-      cur_valid_nxt = 1'b1;
       cur_report_nxt = 1'b1;
-      cur_addr_nxt = i_rpt_addr;
-      cur_left_nxt = BEATS_W'(RPT_BEATS);
       cur_beats_nxt = BEATS_W'(RPT_BEATS);
       cur_ch_nxt = '0;
       cur_pad_nxt = '0;
     end
     if (take_llr) begin
-      cur_valid_nxt = 1'b1;
       cur_report_nxt = 1'b0;
-      cur_addr_nxt = i_llr_req.addr;
-      cur_left_nxt = i_llr_req.beats;
       cur_beats_nxt = i_llr_req.beats;
       cur_ch_nxt = i_llr_req.ch;
       cur_pad_nxt = i_llr_req.pad_bytes;
     end
 
-    if (aw_valid_r && i_awready) aw_valid_nxt = 1'b0;
-    if (issue) begin
-      aw_valid_nxt = 1'b1;
-      aw_addr_nxt  = cur_addr_r;
-      aw_len_nxt   = LEN_W'(burst_beats - BEATS_W'(1));
-      cur_addr_nxt = cur_addr_r + (AXI_AW'(burst_beats) << BEAT_LSB);
-      cur_left_nxt = cur_left_r - burst_beats;
-      if (burst_final) cur_valid_nxt = 1'b0;
-      out_nxt = out_nxt + OUT_W'(1);
-    end
+    if (issue) out_nxt = out_nxt + OUT_W'(1);
     if (b_fire) out_nxt = out_nxt - OUT_W'(1);
   end
 
@@ -291,32 +315,20 @@ module wfec_dmd_dma_wr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
-      cur_valid_r <= 1'b0;
       cur_report_r <= 1'b0;
-      cur_addr_r <= '0;
-      cur_left_r <= '0;
       cur_beats_r <= '0;
       cur_ch_r <= '0;
       cur_pad_r <= '0;
-      aw_valid_r <= 1'b0;
-      aw_addr_r <= '0;
-      aw_len_r <= '0;
       out_r <= '0;
       wbeat_r <= '0;
       bad_r <= 1'b0;
       resp_err_r <= 1'b0;
     end else begin
       ready_r <= 1'b1;
-      cur_valid_r <= cur_valid_nxt;
       cur_report_r <= cur_report_nxt;
-      cur_addr_r <= cur_addr_nxt;
-      cur_left_r <= cur_left_nxt;
       cur_beats_r <= cur_beats_nxt;
       cur_ch_r <= cur_ch_nxt;
       cur_pad_r <= cur_pad_nxt;
-      aw_valid_r <= aw_valid_nxt;
-      aw_addr_r <= aw_addr_nxt;
-      aw_len_r <= aw_len_nxt;
       out_r <= out_nxt;
       wbeat_r <= wbeat_nxt;
       bad_r <= bad_nxt;
@@ -328,22 +340,19 @@ module wfec_dmd_dma_wr
     if (take_rpt) rpt_data_r <= i_rpt_data;
   end
 
+  // writes carry their own ID in place of the address channel's ID 0
   assign o_awid = WRITE_ID;
-  assign o_awaddr = aw_addr_r;
-  assign o_awlen = 8'(aw_len_r);
-  assign o_awsize = SIZE_8;
-  assign o_awburst = BURST_INCR;
-  assign o_awlock = 1'b0;
-  assign o_awcache = CACHE_MOD;
-  assign o_awprot = PROT_NS;
-  assign o_awvalid = aw_valid_r && i_rst_n;
+  assign o_awvalid = aw_valid && i_rst_n;
   assign o_bready = ready_r && i_rst_n;
-  assign o_idle = !cur_valid_r && !aw_valid_r && out_r == '0 && w_empty;
+  assign o_idle = !cur_valid && !aw_valid && out_r == '0 && w_empty;
 
   // okay and exokay differ in bit 0 only, the other fields ride along for the write side
   logic unused;
   assign unused = ^{
     i_bid,
+    addr_take,
+    addr_grant,
+    addr_id,
     i_bresp[0],
     w_head.req_beats,
     w_head.ch,
