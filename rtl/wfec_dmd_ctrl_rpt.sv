@@ -40,6 +40,9 @@ module wfec_dmd_ctrl_rpt
   localparam int unsigned SRC_W = $clog2(SOURCES);
   localparam int unsigned RPT_W = $bits(dmd_rpt_t);
   localparam int unsigned RPT_LSB = $clog2(RPT_BYTES);
+  localparam int unsigned QUEUE_AW = $clog2(RPT_QUEUE);
+  localparam int unsigned QUEUE_CW = $clog2(RPT_QUEUE + 1);
+  localparam int unsigned LATENCY = 2;
 
   logic [SRC_W-1:0] last_r, last_nxt;
   logic [PTR_W-1:0] tail_r, tail_nxt;
@@ -47,6 +50,12 @@ module wfec_dmd_ctrl_rpt
   logic wr_wait_r, wr_wait_nxt;
   logic [AXI_AW-1:0] wr_addr_r, wr_addr_nxt;
   logic [RPT_BYTES/AXI_SW-1:0][AXI_DW-1:0] wr_data_r, wr_data_nxt;
+  logic [QUEUE_AW-1:0] wr_ptr_r, wr_ptr_nxt;
+  logic [QUEUE_AW-1:0] rd_ptr_r, rd_ptr_nxt;
+  logic [QUEUE_CW-1:0] count_r, count_nxt;
+  logic [QUEUE_CW-1:0] stored_r, stored_nxt;
+  logic [LATENCY-1:0] read_r, read_nxt;
+  logic head_r, head_nxt;
 
   logic [PTR_W-1:0] ptr_mask;
   logic [PTR_W-1:0] index_mask;
@@ -57,12 +66,13 @@ module wfec_dmd_ctrl_rpt
   logic push;
   dmd_rpt_t push_rpt;
   logic pop;
+  logic ram_re;
+  logic arrive;
   logic [RPT_W-1:0] queue_rdata;
   dmd_rpt_t head_rpt;
   logic queue_rerr;
   logic queue_empty;
   logic queue_full;
-  logic [$clog2(RPT_QUEUE+1)-1:0] queue_count;
   logic [AXI_AW-1:0] slot_addr;
   logic [7:0][31:0] words;
 
@@ -90,23 +100,68 @@ module wfec_dmd_ctrl_rpt
   assign o_count_missed = push && push_rpt.status == ST_NO_UW;
   assign o_count_overrun = push && push_rpt.status == ST_OVERRUN;
 
-  wfec_fifo_ram #(
-      .WIDTH(RPT_W),
-      .DEPTH(RPT_QUEUE)
+  // report queue, every report is written to the RAM and read back one at a time
+  assign queue_full = 32'(count_r) == RPT_QUEUE;
+  assign ram_re = stored_r != '0 && !head_r && read_r == '0;
+  assign arrive = read_r[LATENCY-1];
+
+  wfec_ram_2p #(
+      .DEPTH      (RPT_QUEUE),
+      .UNITS      (1),
+      .UNIT_W     (RPT_W),
+      .WRITE_WHOLE(1'b1)
   ) u_queue (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_clear (i_flush),
-      .i_push  (push),
+      .i_we    (push),
+      .i_waddr (wr_ptr_r),
+      .i_wmask (1'b1),
       .i_wdata (push_rpt),
-      .i_inject(push && i_inject_arm),
-      .i_pop   (pop),
+      .i_inject(o_inject_taken),
+      .i_re    (ram_re),
+      .i_raddr (rd_ptr_r),
       .o_rdata (queue_rdata),
-      .o_rerr  (queue_rerr),
-      .o_empty (queue_empty),
-      .o_full  (queue_full),
-      .o_count (queue_count)
+      .o_rerr  (queue_rerr)
   );
+
+  // the RAM output holds the head until the next read, which waits for the pop
+  assign queue_empty = !head_r && !arrive;
+
+  function automatic logic [QUEUE_AW-1:0] bump(input logic [QUEUE_AW-1:0] p);
+    return (32'(p) == RPT_QUEUE - 1) ? '0 : p + QUEUE_AW'(1);
+  endfunction
+
+  always_comb begin
+    wr_ptr_nxt = wr_ptr_r;
+    rd_ptr_nxt = rd_ptr_r;
+    count_nxt  = count_r;
+    stored_nxt = stored_r;
+    read_nxt   = {read_r[LATENCY-2:0], ram_re};
+    head_nxt   = head_r || arrive;
+
+    if (push) begin
+      wr_ptr_nxt = bump(wr_ptr_r);
+      stored_nxt = stored_nxt + QUEUE_CW'(1);
+      count_nxt  = count_nxt + QUEUE_CW'(1);
+    end
+    if (ram_re) begin
+      rd_ptr_nxt = bump(rd_ptr_r);
+      stored_nxt = stored_nxt - QUEUE_CW'(1);
+    end
+    if (pop) begin
+      count_nxt = count_nxt - QUEUE_CW'(1);
+      head_nxt  = 1'b0;
+    end
+
+    if (i_flush) begin
+      wr_ptr_nxt = '0;
+      rd_ptr_nxt = '0;
+      count_nxt  = '0;
+      stored_nxt = '0;
+      read_nxt   = '0;
+      head_nxt   = 1'b0;
+    end
+  end
 
   assign o_inject_taken = push && i_inject_arm;
   assign head_rpt = dmd_rpt_t'(queue_rdata);
@@ -176,6 +231,12 @@ module wfec_dmd_ctrl_rpt
     if (!i_rst_n) begin
       last_r <= '0;
       tail_r <= '0;
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r <= '0;
+      stored_r <= '0;
+      read_r <= '0;
+      head_r <= 1'b0;
       wr_valid_r <= 1'b0;
       wr_wait_r <= 1'b0;
       wr_addr_r <= '0;
@@ -183,6 +244,12 @@ module wfec_dmd_ctrl_rpt
     end else begin
       last_r <= last_nxt;
       tail_r <= tail_nxt;
+      wr_ptr_r <= wr_ptr_nxt;
+      rd_ptr_r <= rd_ptr_nxt;
+      count_r <= count_nxt;
+      stored_r <= stored_nxt;
+      read_r <= read_nxt;
+      head_r <= head_nxt;
       wr_valid_r <= wr_valid_nxt;
       wr_wait_r <= wr_wait_nxt;
       wr_addr_r <= wr_addr_nxt;
@@ -194,7 +261,7 @@ module wfec_dmd_ctrl_rpt
   assign o_wr_valid = wr_valid_r;
   assign o_wr_addr = wr_addr_r;
   assign o_wr_data = wr_data_r;
-  assign o_busy = !queue_empty || queue_count != '0 || wr_valid_r || wr_wait_r;
+  assign o_busy = count_r != '0 || wr_valid_r || wr_wait_r;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ready));
@@ -205,6 +272,13 @@ module wfec_dmd_ctrl_rpt
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> !queue_empty);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid_r |-> !wr_wait_r);
+
+  // every queued report is stored, being read or at the head
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(count_r) == 32'(stored_r) + 32'(read_r[0]) + 32'(read_r[1]) + 32'(head_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= RPT_QUEUE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !queue_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arrive |-> !head_r);
 
   // a waiting source is taken before any other source is taken twice
   logic [SOURCES-1:0][SRC_W:0] skipped_r;

@@ -327,7 +327,7 @@ package wfec_dmd_pkg;
   parameter int unsigned SPAN_LEAD = 2;
   parameter int unsigned SPAN_LAG = 2;
   parameter int unsigned GROUPS = 7;
-  parameter int unsigned RPT_QUEUE = 4;
+  parameter int unsigned RPT_QUEUE = PREFETCH + 2 * CHANNELS;
   parameter int unsigned D1_START_LSB = 0;
   parameter int unsigned D3_ADDR_LSB = 0;
   parameter int unsigned CHECK_W = 4;
