@@ -528,20 +528,26 @@ and LLRs, with the identifiers and attributes of (Ports). The two sides
 report idle only when nothing is outstanding, which the halt waits for.
 
 ``wfec_dmd_dma_rd`` issues one 4-beat read per descriptor, with up to
-``AXI_MAX_RD`` = 2 outstanding. It accepts a descriptor request only when the
-8-entry read buffer, a ``wfec_fifo_ram``, has room for every beat of the
-requests in flight. A buffer entry holds the beat, its response and its last
-flag under one parity bit, and the head is passed to the controller as soon
-as it is there.
+``AXI_MAX_RD`` = 2 outstanding. Its AR channel is the engine's
+``wfec_dma_addr`` with one client. A descriptor is one aligned burst, so the
+request needs no split. A request is accepted only while no address waits on
+the AR channel and the 8-entry read buffer, a ``wfec_fifo_ram``, has room for
+every beat of the requests in flight. A buffer entry holds the beat, its
+response and its last flag under one parity bit, and the head is passed to
+the controller as soon as it is there.
 
-``wfec_dmd_dma_wr`` holds one request at a time in its current-request
-register. A report is taken ahead of an LLR request. The request is split at
-128-byte boundaries, and each burst enters a W order FIFO and a B order FIFO
-of ``AXI_MAX_WR`` = 2 entries. A report's four beats come from a 256-bit
-register loaded with the request. LLR beats pass from the demapper's beat
-FIFO to the W channel. A beat marked ``err`` and every later beat of its
-request go out with ``WSTRB`` zero, and the request's parity outcome waits in
-a three-entry FIFO for its last response. The response of an LLR request
+``wfec_dmd_dma_wr`` holds one request at a time. A report is taken ahead of
+an LLR request. The engine's ``wfec_dma_split`` keeps the request's address
+and beats left and cuts it at 128-byte boundaries, and the engine's
+``wfec_dma_addr`` with one client places each burst on the AW channel, where
+the write ID 1 replaces its ID 0. The request's kind, channel, beat count and
+pad bytes are kept beside the split. Each burst enters a W order FIFO and a B
+order FIFO of ``AXI_MAX_WR`` = 2 entries, and both must have room before the
+burst is issued. A report's four beats come from a 256-bit register loaded
+with the request. LLR beats pass from the demapper's beat FIFO to the W
+channel. A beat marked ``err`` and every later beat of its request go out with
+``WSTRB`` zero, and the request's parity outcome waits in a three-entry FIFO
+for its last response. The response of an LLR request
 (``wr_resp``) carries the OR of its bursts' error responses and the parity
 flag.
 
@@ -565,7 +571,7 @@ module                   contents
                          ``stop``, watchdog, error ranking, LLR request and
                          response accounting, report fields
 ``wfec_dmd_ctrl_rpt``    round robin over nine report sources, report queue of
-                         ``RPT_QUEUE`` = 4, report writes, ``RPT_TAIL``, counters
+                         ``RPT_QUEUE`` = 20, report writes, ``RPT_TAIL``, counters
 ``wfec_dmd_ctrl_halt``   halt state, ``FATAL_INFO``, ``FATAL_ADDR``
 =======================  ========================================================
 
@@ -597,11 +603,27 @@ has requests outstanding. A younger burst that ran reports after the older.
 
 ``wfec_dmd_ctrl_rpt`` picks one finished burst a cycle, round robin from the
 source after the last winner, over the fetch (source 0) and the eight
-channels. A report enters a ``wfec_fifo_ram`` of four entries with parity,
-and one report write is outstanding at a time. A parity error at the queue
-head or an error response on the write raises the halt cause, and
+channels. Every report is written into the queue RAM, a ``wfec_ram_2p`` of
+``RPT_QUEUE`` words of 214 bits with parity, and the oldest one is read back
+whenever no report waits at the head. The RAM's output register holds the head
+report with its parity bit until it is popped, and the next read follows in
+the cycle after the pop. A report can be popped three cycles after it was
+queued, and one report write is outstanding at a time. A parity error at the
+queue head or an error response on the write raises the halt cause, and
 ``wfec_dmd_ctrl_halt`` then pulses a flush into every part, which drops the
 queue, the dispatch queue and the slots and stops the running bursts.
+
+``RPT_QUEUE`` is ``PREFETCH + 2 * CHANNELS``. A fetched descriptor whose report
+has not been written is held in an entry of the dispatch queue, in one of the
+two burst slots of its channel or in the report queue. Reports pile up while
+the report ring is full or report writes are slow. A report that finds the
+queue full keeps its slot or entry, and a channel without a free slot stops
+dispatch for every descriptor behind it. With 20 entries the queue takes the
+reports of everything that the dispatch queue and the slots hold at one time.
+With a ring of up to 16 entries no report ever waits for the queue, because
+no more than 16 bursts are in flight. With a larger ring that stays full,
+fetching goes on until the bursts in flight reach the ring size, and the
+reports beyond the twentieth then wait in their slots.
 
 Arbitration
 -----------
@@ -783,7 +805,9 @@ module                   holds
                          report held while refused
 ``wfec_dmd_ctrl_rpt``    one source taken a cycle, responses only for a write
                          out, write held while refused, a waiting source taken
-                         before any other is taken twice
+                         before any other is taken twice, queue count equal to
+                         the reports stored, being read and at the head, no
+                         push into a full queue
 ``wfec_dmd_ctrl_halt``   draining only while halted, no restart while draining
 =======================  ======================================================
 
@@ -805,7 +829,7 @@ symbol store            ``wfec_dmd_car``       4,096 x (33 + 1)      1W 1R
 output buffer           ``wfec_dmd_demap``     256 x (65 + 1)        1W 1R
 delay line banks        ``wfec_dmd_mf``        16 x 8 x (64 + 1)     1W 1R, whole
 descriptor read buffer  ``wfec_dmd_dma_rd``    8 x (67 + 1)          FIFO
-report queue            ``wfec_dmd_ctrl_rpt``  4 x (214 + 1)         FIFO
+report queue            ``wfec_dmd_ctrl_rpt``  20 x (214 + 1)        1W 1R, whole
 ======================  =====================  ====================  ============
 
 The added bit is the parity bit of each write unit. ``wfec_ram_tile`` picks
@@ -823,13 +847,9 @@ output buffer           five ``RM_IHPSG13_2P_256x16_c2_bm_bist`` in one row,
 delay line banks        flops, 520 bits a bank
 descriptor read buffer  flops, 544 bits, behind the four-entry prefetch
                         queue of ``wfec_fifo_ram``
-report queue            flops, 860 bits, behind the four-entry prefetch
-                        queue of ``wfec_fifo_ram``
+report queue            seven ``RM_IHPSG13_2P_64x32_c2`` in one row,
+                        0.37 mm2
 ======================  ====================================================
-
-The report queue's four entries always fit in the prefetch queue of
-``wfec_fifo_ram``, so every report takes the bypass path and the 860-bit
-array is never written.
 
 The arrays below stay in flops although they hold more than 1,024 bits. They
 were found by a Yosys pass over the design without ``WFEC_SRAM_MACROS``
@@ -884,7 +904,8 @@ load figures              ``2**24 / R_MIN`` with ``R_MIN`` as the converted
                           copy
 RAM contents              not reset, masked by the fill count (delay lines),
                           the history check (sample buffer), the store count
-                          (symbol store) and the pointers (output buffer)
+                          (symbol store) and the pointers (output buffer,
+                          report queue)
 APB                       ``o_pready`` high from the second edge after
                           reset, through two registers
 AXI                       valids and readies gated with ``i_rst_n``, the DMA

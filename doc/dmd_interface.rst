@@ -1687,9 +1687,12 @@ burst when the DMA accepts them. Their responses are returned in request
 order, so the responses of a burst in write-out always precede those of the
 running burst of the same channel.
 
-The report queue holds four reports. When it is full, a burst that has
+The report queue holds 20 reports, as many as the dispatch queue and the
+burst slots of all channels hold together. When it is full, a burst that has
 finished stays in its slot, and a descriptor that has failed or been aborted
-keeps its entry of the dispatch queue until a report queue entry is free.
+keeps its entry of the dispatch queue until a report queue entry is free. The
+queue cannot fill while the ring has 16 entries or fewer, because at most 16
+bursts are then in flight.
 
 A descriptor slot of the ring can be written again once ``DESC_HEAD`` has
 passed it. A report slot is free again when firmware has moved ``RPT_HEAD``

@@ -313,8 +313,6 @@ Demodulator:
 - The throughput cases draw data lengths uniformly from 64 to 2,048 symbols,
   so the acquisition-heaviest mix of the budget (four channels at R = 4 with
   64 data symbols) is not run as a case.
-- The report queue's RAM is never written, because four reports fit in the
-  prefetch queue of `wfec_fifo_ram` in front of it, so its area is wasted.
 - The demodulator has no SymbiYosys proof yet (one report per fetched
   descriptor, report order per channel, the immediate-report bound and the
   sample buffer's hold are held by concurrent assertions and the top-level
