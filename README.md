@@ -328,8 +328,11 @@ Demodulator:
   for a parity error in the report queue (which halts the block), and the
   figures for the watchdog and for a parity error in the acquisition's
   samples are upper bounds.
-- The report queue's RAM is never written, because four reports fit in the
-  prefetch queue of `wfec_fifo_ram` in front of it, so its area is wasted.
+- The report queue holds 20 reports (the dispatch queue and every burst slot)
+  in seven 64-word two-port macros, of which 44 words each are unused, because
+  4,300 bits exceed the wrappers' flop limit. No top-level case queues more
+  than four reports, so the path where a report finds the queue full and keeps
+  its burst slot is not run at the top level since the queue was enlarged.
 - The demodulator has no SymbiYosys proof yet (one report per fetched
   descriptor, report order per channel, the immediate-report bound and the
   sample buffer's hold are held by concurrent assertions and the top-level
