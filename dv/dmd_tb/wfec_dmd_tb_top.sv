@@ -196,6 +196,20 @@ module wfec_dmd_tb_top;
     end
   end
 
+  // write addresses in issue order and the number of write bursts whose last beat has gone,
+  // so a burst has sent all its data once the count passes its place in the order
+  logic [31:0] aw_issued[$];
+  longint unsigned wlast_count = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_issued.delete();
+      wlast_count = 0;
+    end else begin
+      if (awvalid && awready) aw_issued.push_back(awaddr);
+      if (wvalid && wready && wlast) wlast_count++;
+    end
+  end
+
   task automatic stop_player();
     if (player_busy) begin
       player_busy = 1'b0;
@@ -268,6 +282,22 @@ module wfec_dmd_tb_top;
     end
   endtask
 
+  // the first write burst to an address since reset
+  task automatic wait_write_end(logic [31:0] addr, longint unsigned limit);
+    longint unsigned start;
+    int found[$];
+    start = cycle;
+    forever begin
+      found = aw_issued.find_first_index(a) with (a == addr);
+      if (found.size() != 0 && wlast_count > longint'(found[0])) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("write burst at %h: last beat not sent after %0d cycles", addr, limit));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
   task automatic dump(longint unsigned addr, int unsigned bytes, string file_name);
     int out;
     out = $fopen(file_name, "w");
@@ -323,6 +353,7 @@ module wfec_dmd_tb_top;
         "axi_clear": u_mem.clear_errors();
         "wait": repeat (values[0]) @(posedge clk);
         "wait_reports": wait_reports(int'(values[0]), values[1]);
+        "wait_write_end": wait_write_end(32'(values[0]), values[1]);
         "wait_samples": while (player_busy) @(posedge clk);
         "at_line": wait_line(values[0]);
         "wait_reg": wait_reg(12'(values[0]), 32'(values[1]), 32'(values[2]), values[3]);

@@ -32,8 +32,17 @@ SETTLE = 64
 OK, BUS, PARITY, ILLEGAL, WATCHDOG, ABORT, NO_UW, LATE, OVERRUN = range(9)
 
 # statuses of bursts that became running, which keep ring order on their channel
-RAN = {'ok', 'llr_bus', 'llr_parity', 'acq_parity', 'watchdog', 'abort_running', 'no_uw',
-       'overrun'}
+RAN = {'ok', 'llr_bus', 'llr_parity', 'acq_parity', 'watchdog', 'abort_acquiring',
+       'abort_running', 'abort_writing', 'no_uw', 'overrun'}
+
+# Longest time from a complete span to its acq_done, in cycles, for 64-symbol UWs and
+# W <= 8 under any mix of channels: the response times of the sample buffer's history
+# bound. An R between two rows takes the row above it.
+ACQ_RESPONSE = {4: 2160, 5: 2432, 8: 3888, 16: 6396, 32: 11548, 64: 21908, 128: 22896,
+                256: 22896}
+
+# cycles that a script command waits for the last LLR beat of a burst in write-out
+WRITE_WAIT = 200000
 
 # a burst that never ran reports before an older running burst of its channel when the
 # older one still needs this many input samples after the younger one ends
@@ -357,6 +366,58 @@ def _requests_needing(case, b, positions, layout, time):
     return highest
 
 
+def _acq_response(r):
+    return next((v for k, v in sorted(ACQ_RESPONSE.items()) if k >= r), ACQ_RESPONSE[256])
+
+
+def _stop_state(case, b, expect, stops):
+    """Time of a running burst's first stop and the state in which it meets the burst.
+
+    The stop is written before the input sample at its time. Up to the sample that
+    completes the span no acquisition result can precede it ('acquiring'). Past the
+    history bound's response time the result has surely arrived ('tracking'), and in
+    between either can come first ('either'). An abort with state 'writing' waits for the
+    burst's last LLR beat while the testbench holds the write responses.
+    """
+    first = min(stops, key=lambda e: number(e['at']))
+    stop = number(first['at'])
+    wanted = first.get('state') if first['kind'] == 'abort' else None
+    if wanted == 'writing':
+        return stop, 'writing'
+    if stop <= expect['arm_time']:
+        raise ValueError(f'burst {b["name"]}: the stop at {stop} may find it pending')
+    for older in case.bursts:
+        if (older['ch'] == b['ch'] and older['order'] < b['order'] and 'symbol' in older
+                and older['data_end'] > stop
+                and not any(e.get('burst') == older['name'] and number(e['at']) < stop
+                            for e in case.events if e['kind'] == 'abort')):
+            raise ValueError(f'burst {b["name"]}: the stop at {stop} may find it pending '
+                             f'behind {older["name"]}')
+    if stop <= expect['close_time']:
+        state = 'acquiring'
+    elif stop <= expect['close_time'] + _acq_response(case.channels[b['ch']]['r']):
+        state = 'either'
+    else:
+        state = 'tracking'
+    if wanted not in (None, state) and not (wanted == 'acquiring' and state == 'either'):
+        raise ValueError(f'burst {b["name"]}: the stop at {stop} meets it {state}, '
+                         f'not {wanted}')
+    return stop, state
+
+
+def _check_hold(case, b, positions, layout, stop):
+    """Write responses must be held from before the burst's first LLR word to past the stop."""
+    holds = sorted((number(e['at']), bool(e['hold'])) for e in case.events
+                   if e['kind'] == 'hold_b')
+    before = [(t, on) for t, on in holds if t <= stop]
+    if not before or not before[-1][1]:
+        raise ValueError(f'burst {b["name"]}: write responses are not held at its abort')
+    if _requests_needing(case, b, positions, layout, before[-1][0]) >= 0:
+        raise ValueError(f'burst {b["name"]}: write responses are held after its first request')
+    if not any(t > stop and not on for t, on in holds):
+        raise ValueError(f'burst {b["name"]}: write responses are never released')
+
+
 def _predict(case, b):
     """Expected report options and LLR writes of one burst."""
     c = case.channels[b['ch']]
@@ -426,6 +487,21 @@ def _predict(case, b):
     expect['acq'] = result._asdict()
     if b.get('expect_found', True) != bool(result.found):
         raise ValueError(f'burst {b["name"]}: the model gives found={result.found}')
+
+    # a stop by an abort or a disable at a known sample time, and the state it meets
+    stops = aborted + [e for e in case.events if e['kind'] == 'disable' and e['ch'] == b['ch']
+                       and buffer['start'] <= number(e['at']) <= buffer['end']
+                       and number(e['at']) > ring_time]
+    stop, state = _stop_state(case, b, expect, stops) if stops else (None, None)
+    stopped = zero._replace(status=ABORT, detail=2)
+    if state == 'acquiring':
+        expect.update(kind='abort_acquiring', may_end=stop, report=stopped._asdict(),
+                      state='acquiring')
+        return expect
+    if stop is not None and (result.err or not result.found):
+        raise ValueError(f'burst {b["name"]}: the stop at {stop} may meet its acquisition '
+                         'result, which ends the burst without a UW or with a parity error')
+
     if result.err:
         expect.update(kind='acq_parity', report=filled._replace(status=PARITY, detail=1)._asdict())
         return expect
@@ -444,9 +520,11 @@ def _predict(case, b):
     if marked and marked[0] == 'word':
         flags[marked[1]] = 1
     expect['symbols'] = {'i': track.i.tolist(), 'q': track.q.tolist()}
+    bad = np.flatnonzero(flags)
+    if stop is not None and (len(bad) or 'llr_error' in b):
+        raise ValueError(f'burst {b["name"]}: a stop and an LLR write fault in one burst')
 
     # parity on an LLR beat
-    bad = np.flatnonzero(flags)
     if len(bad):
         word = int(bad[0])
         fail = next(k for k, r in enumerate(requests)
@@ -463,17 +541,32 @@ def _predict(case, b):
         b['error_range'] = (requests[fail].addr, requests[fail].addr + 8 * requests[fail].beats)
         return expect
 
-    # stops decided by an event at a known sample time
-    stops = [e for e in case.events if e.get('burst') == b['name'] and e['kind'] == 'abort'] + \
-            [e for e in case.events if e['kind'] == 'disable' and e['ch'] == b['ch']
-             and buffer['start'] <= number(e['at']) <= buffer['end']
-             and number(e['at']) > ring_time]
-    if stops:
-        stop = min(number(e['at']) for e in stops)
-        highest = _requests_needing(case, b, track.positions, layout, stop)
+    # Every request has been accepted, so every LLR byte is written and counted.
+    if state == 'writing':
+        _check_hold(case, b, track.positions, layout, stop)
+        last = requests[-1]
+        b['last_write'] = max(last.addr, (last.addr + 8 * (last.beats - 1)) // 128 * 128)
+        expect.update(kind='abort_writing', may_end=b['data_end'], state='writing',
+                      report=filled._replace(status=ABORT, detail=2)._asdict(),
+                      llr=_llr_plan(case, b, data, requests, lowest=len(requests) - 1))
+        return expect
+
+    # the acquisition result may come before or after the stop
+    highest = _requests_needing(case, b, track.positions, layout, stop) if stops else None
+    if state == 'either':
+        options = [
+            {'label': 'stopped before its acquisition result', 'report': stopped._asdict(),
+             'highest': -1},
+            {'label': 'stopped after its acquisition result', 'highest': highest,
+             'report': filled._replace(status=ABORT, detail=2)._asdict()}]
+        expect.update(kind='abort_acquiring', may_end=stop, report=options[0]['report'],
+                      options=options, state='acquiring',
+                      llr=_llr_plan(case, b, data, requests, highest=highest))
+        return expect
+    if state == 'tracking':
         if highest >= len(requests) - 1:
             raise ValueError(f'burst {b["name"]} has all its data before its stop')
-        expect.update(kind='abort_running', may_end=stop,
+        expect.update(kind='abort_running', may_end=stop, state='tracking',
                       report=filled._replace(status=ABORT, detail=2)._asdict(),
                       llr=_llr_plan(case, b, data, requests, highest=highest))
         return expect
@@ -772,7 +865,12 @@ def _event_commands(case, script, event, enable):
     kind = event['kind']
     if kind == 'abort':
         b = case.by_name[event['burst']]
+        if event.get('state') == 'writing':
+            script.add('wait_write_end', b['last_write'], WRITE_WAIT)
         script.write(regs.ABORT, b['pointer'] % case.ring_size)
+
+        # a hit leaves the abort-miss bit clear for the next read
+        script.add('read', regs.IRQ_STATUS, 0, 4)
     elif kind == 'enable':
         script.write(regs.CH_ENABLE, enable | 1 << event['ch'])
     elif kind == 'disable':
@@ -792,19 +890,40 @@ def read_hex(path):
     return bytes.fromhex(''.join(text))
 
 
-def _check_report(problems, e, got, pointer, ring_log2):
-    want = dict(e['report'])
+def _report_mismatches(e, want, got, pointer, ring_log2):
+    want = dict(want)
     want['phase'] = report.ring_slot(pointer, ring_log2)[1]
+    found = []
     for name in report.FIELDS:
         if name in e['any'] or name == 'llr_bytes' and e['llr'] is not None:
             continue
         if getattr(got, name) != want[name]:
-            problems.append(f'burst {e["name"]} (index {want["index"]}): report {name} '
-                            f'{getattr(got, name)}, expected {want[name]}')
+            found.append(f'burst {e["name"]} (index {want["index"]}): report {name} '
+                         f'{getattr(got, name)}, expected {want[name]}')
+    return found
 
 
-def _check_llr(problems, e, got, out_dir):
-    plan = e['llr']
+def _check_report(problems, e, got, pointer, ring_log2):
+    """Report fields against the expected report, or against the first of the options that
+    timing allows which it matches. Returns the option matched."""
+    options = e.get('options') or [{'report': e['report'], 'highest': None, 'label': None}]
+    results = [_report_mismatches(e, o['report'], got, pointer, ring_log2) for o in options]
+    for option, found in zip(options, results):
+        if not found:
+            return option
+    closest = min(range(len(options)), key=lambda k: len(results[k]))
+    if len(options) > 1:
+        problems.append(f'burst {e["name"]}: the report matches none of the {len(options)} '
+                        f'outcomes that timing allows, the closest is '
+                        f'"{options[closest]["label"]}"')
+    problems.extend(results[closest])
+    return None
+
+
+def _check_llr(problems, e, got, out_dir, highest=None):
+    plan = dict(e['llr'])
+    if highest is not None:
+        plan['highest'] = highest
     path = Path(out_dir) / plan['file']
     if not path.exists():
         problems.append(f'burst {e["name"]}: no dump {plan["file"]}')
@@ -901,12 +1020,16 @@ def compare(expected, out_dir):
             problems.append(f'burst {e["name"]} (index {e["pointer"] % size}): no report')
 
     # fields and LLR bytes
+    notes = []
     for e in expected['bursts']:
         pointer, got = matched.get(e['name'], (None, None))
+        option = None
         if got is not None:
-            _check_report(problems, e, got, pointer, ring_log2)
+            option = _check_report(problems, e, got, pointer, ring_log2)
+            if option and option['label']:
+                notes.append(f'burst {e["name"]}: {option["label"]}')
         if e['llr'] is not None:
-            _check_llr(problems, e, got, out_dir)
+            _check_llr(problems, e, got, out_dir, option and option['highest'])
 
     # Reports of different channels may come in any order, so only these rules are checked.
     # bursts that ran on one channel report in ring order
@@ -947,10 +1070,12 @@ def compare(expected, out_dir):
     figures = out_dir / 'figures.txt'
     if figures.exists():
         figures.unlink()
+    lines = []
     if expected.get('latency') or expected.get('recovery'):
         lines = _figures(expected, matched, log or {'b': [], 'r': [], 'w': [], 's': []},
                          problems)
-        figures.write_text(''.join(line + '\n' for line in lines))
+    if lines or notes:
+        figures.write_text(''.join(line + '\n' for line in lines + notes))
     return problems
 
 
@@ -1069,11 +1194,13 @@ def _cause(expected, e, log, sample_cycle, problems):
             problems.append(f'recovery: no read of the descriptor of burst {e["name"]}')
             return None
         return reads[e['pointer'] // size], False
-    if kind in ('abort_early', 'abort_running'):
+    if kind == 'abort_writing':
+        return 'its report waits for write responses that the testbench holds'
+    if kind in ('abort_early', 'abort_acquiring', 'abort_running'):
         writes = [c for c, a, d in log['w'] if a == regs.ABORT and d == index]
         if writes:
             return writes[0], False
-        if kind == 'abort_running':
+        if kind != 'abort_early':
             return 'the stop comes from a channel disable'
         problems.append(f'recovery: no ABORT write for burst {e["name"]}')
         return None

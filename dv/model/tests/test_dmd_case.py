@@ -19,9 +19,12 @@ def hex_lines(data):
     return ''.join(data[i:i + 32].hex() + '\n' for i in range(0, len(data), 32))
 
 
-def written_requests(plan):
+def written_requests(e):
     """Requests that the planted outcome writes: the lowest prefix the case allows."""
-    last = plan['lowest'] if plan['lowest'] >= 0 else plan['highest']
+    plan = e['llr']
+    highest = next((o['highest'] for o in e.get('options', []) if o['report'] == e['report']),
+                   plan['highest'])
+    last = plan['lowest'] if plan['lowest'] >= 0 else highest
     return [i for i in range(last + 1) if i != plan['fail']]
 
 
@@ -42,7 +45,7 @@ def fake_outputs(expected, out_dir, order=None):
     log = ['s 0']
     for e in sorted(expected['bursts'], key=lambda e: e['pointer']):
         log.append(f'r 1 {expected["desc_base"] + 32 * (e["pointer"] % size):08x} 0')
-        if e['kind'] in ('abort_early', 'abort_running'):
+        if e['kind'] in ('abort_early', 'abort_acquiring', 'abort_running'):
             log.append(f'w 1 03c {e["pointer"] % size:08x}')
     llr_bytes = {}
     for e in expected['bursts']:
@@ -52,7 +55,7 @@ def fake_outputs(expected, out_dir, order=None):
         model = bytes.fromhex(plan['data'])
         memory = bytearray([dmd_case.FILL] * (8 * plan['words'] + dmd_case.GUARD))
         total = 0
-        for index in written_requests(plan):
+        for index in written_requests(e):
             first, beats, count = plan['requests'][index]
             memory[8 * first:8 * first + count] = model[8 * first:8 * first + count]
             total += count
@@ -185,6 +188,80 @@ def test_prefix_beyond_a_stop_is_found(built):
     plan.update(plan_copy)
     problems = dmd_case.compare(expected, out)
     assert any('requests 0 to' in p for p in problems), problems
+
+
+def burst_named(expected, name):
+    return next(e for e in expected['bursts'] if e['name'] == name)
+
+
+def test_abort_in_acquisition_accepts_either_outcome(built):
+    expected, out = built['dmd_cov_abort_states']
+    e = burst_named(expected, 'acquiring')
+    assert [o['report']['metric'] != 0 for o in e['options']] == [False, True]
+    primary = e['report']
+    try:
+        for option in e['options']:
+            e['report'] = option['report']
+            fake_outputs(expected, out)
+            assert dmd_case.compare(expected, out) == []
+            notes = (out / 'figures.txt').read_text()
+            assert f'burst acquiring: {option["label"]}' in notes, notes
+    finally:
+        e['report'] = primary
+
+
+@pytest.mark.parametrize('field', ['metric', 'gain', 'rate'])
+def test_abort_in_acquisition_with_a_wrong_field_is_found(built, field):
+    expected, out = built['dmd_cov_abort_states']
+    e = burst_named(expected, 'acquiring')
+    primary = e['report']
+    e['report'] = dict(e['options'][1]['report'])
+    e['report'][field] += 1
+    try:
+        fake_outputs(expected, out)
+    finally:
+        e['report'] = primary
+    problems = dmd_case.compare(expected, out)
+    assert any('matches none of the 2 outcomes' in p for p in problems), problems
+    assert any(f'report {field} ' in p for p in problems), problems
+
+
+def test_abort_before_the_span_ends_with_acquisition_fields_is_found(built):
+    expected, out = built['dmd_cov_abort_states']
+    e = burst_named(expected, 'armed')
+    assert 'options' not in e and e['report']['metric'] == 0
+    primary = e['report']
+    e['report'] = dict(primary, metric=1234)
+    try:
+        fake_outputs(expected, out)
+    finally:
+        e['report'] = primary
+    problems = dmd_case.compare(expected, out)
+    assert any('burst armed' in p and 'report metric 1234' in p for p in problems), problems
+
+
+def test_abort_in_write_out_without_its_llrs_is_found(built):
+    expected, out = built['dmd_cov_abort_states']
+    e = burst_named(expected, 'writing')
+    assert e['report']['status'] == 5 and e['report']['detail'] == 2
+    assert e['report']['metric'] != 0 and e['report']['rate'] == 0
+    plan = e['llr']
+    saved = dict(plan)
+    plan['lowest'] = -1
+    plan['highest'] = -1
+    fake_outputs(expected, out)
+    plan.update(saved)
+    problems = dmd_case.compare(expected, out)
+    assert any('burst writing: requests 0 to -1 written' in p for p in problems), problems
+
+
+def test_stop_states_from_the_sample_times(tmp_path):
+    spec = json.loads((CASES / 'dmd_cov_abort_states.json').read_text())
+    for event in spec['events']:
+        if event.get('burst') == 'armed':
+            event['state'] = 'tracking'
+    with pytest.raises(ValueError, match='meets it acquiring, not tracking'):
+        dmd_case.build(spec, tmp_path)
 
 
 def report_lines(expected, out):
