@@ -307,6 +307,18 @@ modulo 7. ``tc_random_draw`` takes K, E, rv_start and the decoder settings
 of its jobs from the case seed, so ``make coverage`` runs it and
 ``tc_random_k`` a second time with the next seed.
 
+The demodulator has its own points in ``dv/dmd_tb/wfec_dmd_tb_cover.sv``,
+which is bound into its top-level testbench. Unlike the engine's collector it
+also watches the handshakes between the units inside ``wfec_dmd_top`` and the
+state of each burst slot. Its points cover the report statuses, the burst
+parameters of bursts that end with status 0 (R, UW length and W, pilots, gain
+source), the sample buffer's two read ports, the acquisition's deadline order
+and window edges, LLR saturation, a full report ring, a channel disabled while
+busy and an ``ABORT`` hit in each state of a burst (before dispatch, pending,
+acquiring, tracking and in write-out). ``doc/coverage.rst`` lists every point
+with the cases that hit it, and ``make coverage`` reports them together with
+the engine's.
+
 Corner cases of the requirements
 --------------------------------
 
