@@ -7,7 +7,7 @@ from wfec_dmd_model import block, regs
 from wfec_dmd_model import descriptor as dsc
 from wfec_dmd_model import report as rpt
 from wfec_dmd_model.sizes import (ST_ABORT, ST_BUS, ST_ILLEGAL, ST_LATE, ST_NO_UW,
-                                  ST_OK, ST_OVERRUN, ST_PARITY)
+                                  ST_OK, ST_OVERRUN, ST_PARITY, ST_WATCHDOG)
 
 RING_LOG2 = 3
 HEAD = 6
@@ -183,6 +183,48 @@ def test_forced_outcomes():
                        {a: block.Outcome(block.LLR_PARITY, request=3)})[0]
     assert parity.report.status == ST_PARITY and parity.report.detail == 2
     assert parity.llr_bytes_allowed == (384,)
+
+
+def test_stop_states():
+    settings, memory, xi, xq, _, count = build()
+    a, c = HEAD % 8, (HEAD + 2) % 8
+    clean = by_index(block.run(settings, memory, xi, xq, HEAD, HEAD + count))
+    sizes = (0, 128, 256, 384, 400)
+
+    def stopped(state, status=ST_ABORT):
+        outcomes = {a: block.Outcome(block.STOPPED, status=status, state=state)}
+        return by_index(block.run(settings, memory, xi, xq, HEAD, HEAD + count, outcomes))
+
+    # before the acquisition result every word but word 0 is zero and nothing is written
+    results = stopped(block.STOP_ACQUIRING)
+    assert results[a].report == rpt.Report(index=a, status=ST_ABORT, detail=2)
+    assert not results[a].free_fields and not results[a].writes
+    assert not results[a].optional_writes
+    assert results[c].report == clean[c].report
+
+    # after it the acquisition words are fixed and any prefix of the requests is written
+    results = stopped(block.STOP_TRACKING)
+    want = clean[a].report._replace(status=ST_ABORT, detail=2, rate=0, llr_bytes=0)
+    assert results[a].report == want and results[a].free_fields == ('llr_bytes',)
+    assert results[a].llr_bytes_allowed == sizes
+    assert not results[a].writes and len(results[a].optional_writes) == 4
+
+    # in write-out every request has been accepted, so every byte is written and counted
+    results = stopped(block.STOP_WRITING)
+    want = clean[a].report._replace(status=ST_ABORT, detail=2, rate=0)
+    assert results[a].report == want and want.llr_bytes == 400
+    assert not results[a].free_fields and not results[a].optional_writes
+    assert [(addr, bytes(data)) for addr, data in results[a].writes] == \
+        [(addr, bytes(data)) for addr, data in clean[a].writes]
+
+    results = stopped(block.STOP_ACQUIRING, ST_WATCHDOG)
+    assert results[a].report == rpt.Report(index=a, status=ST_WATCHDOG, detail=2)
+
+    words = ring_words(list(results.values()), [(HEAD + k) % 8 for k in range(count)], 0)
+    assert block.check_reports(list(results.values()), words, 0, RING_LOG2) == []
+    words[0][1] = 1
+    assert any('metric' in p for p in
+               block.check_reports(list(results.values()), words, 0, RING_LOG2))
 
 
 def test_sample_parity_errors():

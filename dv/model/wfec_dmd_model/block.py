@@ -25,6 +25,11 @@ STOPPED = 'stopped'
 LLR_BUS = 'llr_bus'
 LLR_PARITY = 'llr_parity'
 
+# burst states that a STOPPED outcome can name
+STOP_ACQUIRING = 'acquiring'
+STOP_TRACKING = 'tracking'
+STOP_WRITING = 'writing'
+
 
 @dataclass
 class ChannelSettings:
@@ -58,11 +63,17 @@ class Outcome:
     dispatch), ABORT_PENDING, LATE_ARM, STOPPED (status ST_OVERRUN, ST_ABORT or
     ST_WATCHDOG while running), LLR_BUS (request number and resp) or
     LLR_PARITY (request number).
+
+    A STOPPED outcome may name the state in which the stop met the burst:
+    STOP_ACQUIRING before its acquisition result, STOP_TRACKING after it, or
+    STOP_WRITING once every LLR request has been accepted. Without a state
+    the acquisition words are free.
     """
     kind: str
     status: int = 0
     request: int = 0
     resp: int = 2
+    state: str = None
 
 
 @dataclass
@@ -77,6 +88,7 @@ class Expected:
     optional_writes: list = field(default_factory=list)
     symbols: object = None
     acq: object = None
+    stopped: str = None
 
 
 class Memory:
@@ -147,7 +159,7 @@ def acq_fields(acq, d):
 
 def release_index(expected, placed, d):
     """Earliest wr_idx at which a burst that ran leaves the tracker, None when timing decides."""
-    if expected.free_fields:
+    if expected.free_fields or expected.stopped in (STOP_ACQUIRING, STOP_TRACKING):
         return None
     if expected.report.status in (ST_NO_UW, ST_PARITY) or expected.symbols is None:
         last = placed.span_end + 1
@@ -220,7 +232,14 @@ def run(settings, memory, xi, xq, desc_head, desc_tail, outcomes=None, now=None,
         if symbols is not None:
             _need(stream, int(symbols.positions[-1]) + 2, index)
 
-        if acq.err:
+        state = forced.state if forced and forced.kind == STOPPED else None
+        if state == STOP_ACQUIRING:
+            detail = 2 if forced.status in (ST_ABORT, ST_WATCHDOG) else 0
+            expected = done(True, status=forced.status, detail=detail)
+            expected.stopped = state
+        elif state and (acq.err or not acq.found):
+            raise ValueError(f'descriptor {index}: a stop while {state} needs a UW')
+        elif acq.err:
             expected = done(True, status=ST_PARITY, detail=1, **fields)
         elif not acq.found:
             expected = done(True, status=ST_NO_UW, **fields)
@@ -255,11 +274,17 @@ def _force_stop(expected, forced, reqs, writes):
         failed = None
         status = forced.status
         detail = 2 if forced.status in (ST_ABORT, ST_WATCHDOG) else 0
+        expected.stopped = forced.state
 
         # any prefix of the requests may have been accepted before the stop
         allowed = {sum(sizes[:count]) for count in range(len(reqs) + 1)}
         free = ('metric', 'threshold', 'offset', 'frequency', 'phase_est',
                 'amplitude', 'esn0', 'gain')
+        if forced.state == STOP_TRACKING:
+            free = ()
+        if forced.state == STOP_WRITING:
+            expected.report = expected.report._replace(status=status, detail=detail, rate=0)
+            return
     else:
         failed = forced.request
         status = ST_BUS if forced.kind == LLR_BUS else ST_PARITY
