@@ -541,7 +541,7 @@ def _predict(case, b):
         b['error_range'] = (requests[fail].addr, requests[fail].addr + 8 * requests[fail].beats)
         return expect
 
-    # Every request has been accepted, so every LLR byte is written and counted.
+    # write-out, with every request already accepted
     if state == 'writing':
         _check_hold(case, b, track.positions, layout, stop)
         last = requests[-1]
