@@ -178,17 +178,11 @@ which cover the six pairs of UW length and W, and aborts a seventh descriptor
 that waits behind the channel's pending burst. Every burst of it is compared
 with the model.
 
-The case builder predicts the report of an abort before dispatch, while pending
-and while tracking, but not of an abort during the acquisition (words 1 to 5
-zero) or in write-out (every LLR byte written). ``dmd_cov_abort_states``
-therefore writes these two aborts as plain ``ABORT`` writes in a first phase
-that a reset ends. In that phase only the write addresses, the clear abort-miss
-bit after each abort and the arrival of each report within 2,000 cycles are
-checked, not the reports. The first abort is written about 40 cycles after the
-input sample that completes the burst's span, within its acquisition of 324
-cycles, and the second while write responses are held after the burst's last
-LLR request. The second phase runs one burst after the reset and compares it
-with the model.
+``dmd_cov_abort_states`` aborts one burst before its span completes, one during
+its acquisition, one just after its acquisition result and one in write-out,
+and compares every report and LLR byte with the model. Where the timing allows
+two outcomes (an abort within the acquisition's response time), the report must
+match one of them exactly.
 
 Results
 -------
