@@ -55,7 +55,10 @@ module wfec_dmd_tb_cover
     input logic                                       i_abort_valid,
     input logic            [   TAG_W-1:0]             i_abort_tag,
     input logic                                       i_fetch_abort_hit,
-    input logic            [CHANNELS-1:0]             i_chan_abort_hit
+    input logic            [CHANNELS-1:0]             i_chan_abort_hit,
+
+    // report queue fill
+    input logic [$clog2(RPT_QUEUE + 1)-1:0] i_rpt_queue_count
 );
 
   localparam int unsigned NONE = 1023;
@@ -189,11 +192,24 @@ module wfec_dmd_tb_cover
   bit abort_acquiring;
   bit abort_tracking;
   bit abort_writing;
+  bit queue_full;
+  bit slot_held;
 
   assign apb_done = i_psel && i_penable && i_pready;
   assign apb_written = apb_done && i_pwrite && !i_pslverr;
   assign ring_full = ring_fill() == (1 << ring_log2);
   assign both_ports = i_acq_rd_valid && i_trk_rd_valid;
+  assign queue_full = 32'(i_rpt_queue_count) == RPT_QUEUE;
+
+  // a finished burst kept in its slot by the full queue
+  always_comb begin
+    slot_held = 1'b0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (queue_full && slot_state[c][s] == SLOT_DONE) slot_held = 1'b1;
+      end
+    end
+  end
 
   // a burst takes part in the choice from the second cycle of its request
   always_comb begin
@@ -363,6 +379,13 @@ module wfec_dmd_tb_cover
   c_report_ring_full :
   cover property (@(posedge i_clk) i_rst_n && ring_full);
 
+  // report queue
+  c_report_queue_full :
+  cover property (@(posedge i_clk) i_rst_n && queue_full);
+
+  c_report_queue_slot_held :
+  cover property (@(posedge i_clk) i_rst_n && slot_held);
+
   // sample buffer ports
   c_sbuf_both_ports :
   cover property (@(posedge i_clk) i_rst_n && both_ports);
@@ -458,5 +481,6 @@ bind wfec_dmd_tb_top wfec_dmd_tb_cover u_cover (
     .i_abort_valid    (u_dut.u_ctrl.abort_valid),
     .i_abort_tag      (u_dut.u_ctrl.abort_tag),
     .i_fetch_abort_hit(u_dut.u_ctrl.fetch_abort_hit),
-    .i_chan_abort_hit (u_dut.u_ctrl.chan_abort_hit)
+    .i_chan_abort_hit (u_dut.u_ctrl.chan_abort_hit),
+    .i_rpt_queue_count(u_dut.u_ctrl.u_rpt.count_r)
 );
