@@ -836,7 +836,11 @@ def _build_phase(spec, out_dir, prefix, first, last):
         'gaps': {str(t): g for t, g in gaps.items()},
         'desc_base': case.desc_base, 'watchdog': case.wdog,
         'latency': spec.get('latency'), 'recovery': spec.get('recovery'),
+        'report_order': spec.get('report_order', []),
     }
+    unknown = {name for group in expected['report_order'] for name in group} - set(case.by_name)
+    if unknown:
+        raise ValueError(f'report_order names unknown bursts {sorted(unknown)}')
     return script.lines, expected
 
 
@@ -875,6 +879,9 @@ def build(spec, out_dir):
         (out_dir / 'case.json').write_text(json.dumps(spec, indent=1))
     elif 'throughput' in spec:
         spec = throughput_spec(spec['throughput'])
+        (out_dir / 'case.json').write_text(json.dumps(spec, indent=1))
+    elif 'report_queue' in spec:
+        spec = report_queue_spec(spec['report_queue'])
         (out_dir / 'case.json').write_text(json.dumps(spec, indent=1))
     phases = spec.get('phases', [spec])
     lines = []
@@ -1088,6 +1095,15 @@ def compare(expected, out_dir):
                     and matched[old['name']][0] < matched[young['name']][0]):
                 problems.append(f'burst {young["name"]} reported after the older running '
                                 f'burst {old["name"]}')
+
+    # groups that the case puts in report order, each written wholly before the next
+    placed = [[(matched[n][0], n) for n in group if n in matched]
+              for group in expected.get('report_order', [])]
+    for earlier, later in zip(placed, placed[1:]):
+        if earlier and later and max(earlier) > min(later):
+            (late, old), (early, young) = max(earlier), min(later)
+            problems.append(f'burst {young} reported at {early}, ahead of burst {old} at '
+                            f'{late}, which the case orders before it')
 
     # writes only inside the permitted ranges, error responses only where configured
     log = read_log(out_dir / 'b.log')
@@ -1312,6 +1328,117 @@ def throughput_spec(options):
     if options.get('refill'):
         spec['refill'] = options['refill']
     return spec
+
+
+def report_queue_spec(options):
+    """Eight channels at R = 8 whose reports pile up behind a full report ring of 32 entries.
+
+    The first 32 bursts fill the report ring, and RPT_HEAD stays at 0 until the release.
+    Of the next bursts, the first 20 to end fill the report queue, and two more on channel 7
+    end and stay in their slots. What waits in the dispatch queue until the release depends
+    on the variant:
+
+    'slot': channel 7's next burst, which finds no free slot, and three bursts behind it
+    'early': as 'slot', with an illegal descriptor and a descriptor aborted while queued
+        among the three, and aborts of a held burst and of the illegal descriptor, which miss
+    'failed_head': an illegal descriptor at the head, a descriptor behind it aborted while
+        queued, and two more
+    """
+    rng = np.random.default_rng(options['seed'])
+    variant = options.get('variant', 'slot')
+    if variant not in ('slot', 'early', 'failed_head'):
+        raise ValueError(f'unknown report queue variant {variant}')
+    frequencies = [-0.42, -0.3, -0.2, -0.1, 0.02, 0.13, 0.25, 0.37]
+    channels = [{'ch': c, 'r': 8, 'freq': f, 'cset': 0} for c, f in enumerate(frequencies)]
+
+    # Times are input samples and positions buffer samples (16 input samples). A burst of
+    # 96 symbols takes 192 positions, and a channel's bursts are 224 apart. The twentieth
+    # report of the second pass is ready near sample 29700 and the two held bursts end near
+    # 31700 and 35300, so the release at 39200 finds 22 reports waiting and the bursts that
+    # run after it are not late.
+    second_pass = 18000
+    late_ring = 31500
+    abort_at = 35000
+    miss_at = 36000
+    start = 1180
+    after = start + 1330
+    release = 16 * (start + 1270)
+    bursts = []
+
+    def add(ch, position, ring_at=None):
+        burst = {'ch': ch, 'w': 2, 'uw': len(bursts) % 4, 'uw_len': 32, 'esn0': 10.0,
+                 'phase': round(float(rng.uniform(0, 6.28)), 2),
+                 'freq': round(float(rng.uniform(-0.003, 0.003)), 4),
+                 'timing': round(float(rng.uniform(-0.8, 0.8)), 2),
+                 'symbol': position, 'n': 64, 'out': 0x0010_0000 + 0x100 * len(bursts)}
+        if ring_at is not None:
+            burst['ring_at'] = ring_at
+        bursts.append(burst)
+
+    # reserved bit 3 of word 0 fails check 1
+    def illegal(ring_at):
+        bursts.append({'ch': 1, 'start': 0, 'n': 64, 'out': 0x0010_0000 + 0x100 * len(bursts),
+                       'raw': {'0': 8}, 'ring_at': ring_at})
+
+    for wave in range(4):
+        for c in range(8):
+            add(c, 40 + 224 * wave + 8 * c)
+    for wave in range(2):
+        for c in range(8):
+            add(c, start + 224 * wave + 8 * c, second_pass)
+    for c in range(4):
+        add(c, start + 448 + 8 * c, second_pass)
+    add(7, start + 600, second_pass)
+    add(7, start + 824, second_pass)
+
+    # pointers 54 to 63
+    if variant == 'slot':
+        add(7, after, second_pass)
+        for k, c in enumerate([0, 1, 2, 3, 4, 5, 6]):
+            add(c, after + 8 + 8 * k, second_pass)
+        add(7, after + 224, second_pass)
+        add(0, after + 232, second_pass)
+    elif variant == 'early':
+        add(7, after, second_pass)
+        illegal(late_ring)
+        for k, c in enumerate([2, 0, 3, 4, 5, 6]):
+            add(c, after + 16 + 8 * k, late_ring)
+        add(7, after + 224, late_ring)
+        add(0, after + 232, late_ring)
+    else:
+        illegal(late_ring)
+        for k, c in enumerate([2, 0, 3, 4, 5, 6, 7]):
+            add(c, after + 8 * k, late_ring)
+        add(2, after + 224, late_ring)
+        add(0, after + 232, late_ring)
+    names = [f'b{k}' for k in range(len(bursts))]
+
+    # At the release four descriptors wait in the dispatch queue, so DESC_HEAD is 58 and
+    # 26 bursts are in flight.
+    events = [
+        {'at': second_pass, 'kind': 'commands',
+         'lines': [f'wait_reports {32:x} {100000:x}', f'read {regs.IRQ_STATUS:x} 1 1']},
+        {'at': release, 'kind': 'commands',
+         'lines': [f'read {regs.DESC_HEAD:x} {58:x} 1ff', f'read {regs.RPT_TAIL:x} {32:x} 1ff',
+                   f'read {regs.STATUS:x} {26 << 8 | 3:x} 1ff07']},
+        {'at': release, 'kind': 'drain', 'reports': 32}]
+    # the queue is written in order, so no held report passes a queued one
+    order = [names[32:52], names[52:54], names[54:]]
+    if variant != 'slot':
+        aborted, failed = ('b56', 'b55') if variant == 'early' else ('b55', 'b54')
+        lines = []
+        for name in ('b52', failed):
+            lines += [f'write {regs.ABORT:x} {int(name[1:]) % 32:x}',
+                      f'read {regs.IRQ_STATUS:x} 5 5', f'write {regs.IRQ_STATUS:x} 4',
+                      f'read {regs.IRQ_STATUS:x} 1 5']
+        events[1:1] = [{'at': abort_at, 'kind': 'abort', 'burst': aborted, 'state': 'queued'},
+                       {'at': miss_at, 'kind': 'commands', 'lines': lines}]
+        order = [names[32:52], names[52:56], names[56:]]
+        if variant == 'early':
+            order = [names[32:52], ['b52', 'b53', 'b55', 'b56'], ['b54'] + names[57:]]
+    return {'seed': options['seed'], 'channels': channels,
+            'coef_sets': [{'rolloff': 0.25, 'droop_r': 8}], 'ring': {'log2': 5},
+            'bursts': bursts, 'events': events, 'report_order': order}
 
 
 def _may_end(e):
