@@ -154,6 +154,9 @@ point                             bins or condition                             
 ``c_llr_saturated_negative``      on a rail of a symbol into the demapper
 ``c_report_ring_full``            distance from ``RPT_HEAD`` to ``RPT_TAIL``    ``dmd_full_ring``
                                   equal to the ring size
+``c_report_queue_full``,          the report queue holds ``RPT_QUEUE``          ``dmd_report_queue_full``
+``c_report_queue_slot_held``      reports, and a finished burst waits in its
+                                  slot
 ``c_sbuf_both_ports``,            both read ports of the sample buffer request  ``dmd_history_mix``,
 ``c_sbuf_both_ports_acq_first``,  in one cycle, and each port is accepted       ``dmd_throughput_r8``
 ``c_sbuf_both_ports_trk_first``   first
