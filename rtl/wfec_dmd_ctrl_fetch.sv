@@ -90,6 +90,7 @@ module wfec_dmd_ctrl_fetch
   dmd_rpt_t head_rpt_r, head_rpt_nxt;
   logic rpt_valid_r, rpt_valid_nxt;
   dmd_rpt_t rpt_r, rpt_nxt;
+  logic [QW-1:0] rpt_slot_r, rpt_slot_nxt;
 
   logic [PTR_W-1:0] ptr_mask;
   logic [PTR_W-1:0] index_mask;
@@ -100,6 +101,7 @@ module wfec_dmd_ctrl_fetch
   logic beat_keep;
   logic head_pop;
   logic head_abort;
+  logic head_held;
 
   logic [3:0][31:0] head_desc;
   logic [CH_W-1:0] head_ch;
@@ -149,6 +151,9 @@ module wfec_dmd_ctrl_fetch
   assign head_ch = head_desc[0][D0_CH_LSB+:CH_W];
   assign head_abort = entry_r[head_ptr_r].aborted ||
                       (i_abort_valid && i_abort_tag == entry_r[head_ptr_r].tag && !entry_r[head_ptr_r].reported);
+
+  // a report still in the register has not reached the report queue, so its entry stays
+  assign head_held = rpt_valid_r && rpt_slot_r == head_ptr_r;
 
   always_comb begin
     unique case (uw_len_e'(head_desc[0][D0_UW_LEN_LSB+:2]))
@@ -270,6 +275,7 @@ module wfec_dmd_ctrl_fetch
     head_rpt_nxt = head_rpt_r;
     rpt_valid_nxt = rpt_valid_r;
     rpt_nxt = rpt_r;
+    rpt_slot_nxt = rpt_slot_r;
     o_dispatch = '0;
     o_abort_hit = 1'b0;
     conv_start = 1'b0;
@@ -341,7 +347,7 @@ module wfec_dmd_ctrl_fetch
       HEAD_IDLE: begin
         if (count_r != '0 && entry_r[head_ptr_r].ready) begin
           if (entry_r[head_ptr_r].reported) begin
-            head_pop = 1'b1;
+            head_pop = !head_held;
           end else if (!early[0] && !conv_busy) begin
             conv_start = 1'b1;
             head_state_nxt = HEAD_CONVERT;
@@ -388,11 +394,12 @@ module wfec_dmd_ctrl_fetch
       if (head_state_r == HEAD_REPORT) begin
         rpt_valid_nxt = 1'b1;
         rpt_nxt = head_rpt_r;
+        rpt_slot_nxt = head_ptr_r;
         entry_nxt[head_ptr_r].reported = 1'b1;
-        head_pop = 1'b1;
         head_state_nxt = HEAD_IDLE;
       end else if (early_any) begin
         rpt_valid_nxt = 1'b1;
+        rpt_slot_nxt = early_slot;
         entry_nxt[early_slot].reported = 1'b1;
         if (entry_r[early_slot].err) begin
           rpt_nxt = short_report(
@@ -457,6 +464,7 @@ module wfec_dmd_ctrl_fetch
       head_rpt_r <= '0;
       rpt_valid_r <= 1'b0;
       rpt_r <= '0;
+      rpt_slot_r <= '0;
     end else begin
       entry_r <= entry_nxt;
       head_ptr_r <= head_ptr_nxt;
@@ -473,6 +481,7 @@ module wfec_dmd_ctrl_fetch
       head_rpt_r <= head_rpt_nxt;
       rpt_valid_r <= rpt_valid_nxt;
       rpt_r <= rpt_nxt;
+      rpt_slot_r <= rpt_slot_nxt;
     end
   end
 
