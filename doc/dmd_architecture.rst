@@ -581,7 +581,9 @@ in the cycle of the last beat, which carries the reserved words 6 and 7. A
 failed read, a failed check, an abort or a disabled channel marks an entry
 for an early report. One report register serves the head and the early
 entries, the head first and then the oldest marked entry. Only the head is
-converted and dispatched.
+converted and dispatched. A reported head keeps its queue entry until its
+report has left the register for the report queue, so that the descriptor
+behind it is not converted while the report queue is full.
 
 ``wfec_dmd_ctrl_conv`` halves the distance from sample 0 and divides it by
 ``R`` in 48 restoring steps, one quotient bit a cycle. It places the span in
