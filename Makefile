@@ -129,8 +129,9 @@ mutants:
 	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) \
 	  --build-jobs 2 --timeout $(MUTANT_TIMEOUT) $(MUTANT_UNITS)
 
+# MUTANT_SKIP leaves RTL files out of a draw, for example ones being rewritten
 mutants-draw:
-	$(PYTHON) dv/mutants/mutants.py draw
+	$(PYTHON) dv/mutants/mutants.py draw $(if $(MUTANT_SKIP),--skip $(MUTANT_SKIP))
 
 # the wrappers against their own model, with flop arrays and with the PDK's SRAM models
 # The 64x22 model defines FUNCTIONAL itself and sets a timescale, so both are given on the command line.

@@ -23,6 +23,7 @@ HEADER = (
     '# Deliberate test bugs. Each row is one fault, applied only to a copy of the tree in\n'
     '# build/mutants/<id>/ and run against the test named in its row, which must fail.\n'
     '# A row leaves only if it does not build or its line is gone. Later draws only add rows.\n'
+    '# The kind is control or data, or for an edge mutant the kind of its fault.\n'
 )
 
 # lines without logic
@@ -164,6 +165,191 @@ OPERATORS = [
 ]
 
 
+# finer faults of values and order, which the operators above rarely reach
+COMPARISON = re.compile(r'(?<![<>=!])(<=|>=|(?<![-=])>(?![>=])|<(?![<=]))(?![<>])')
+LIMIT_NAME = re.compile(r'\b(?:[A-Z0-9]+_)*(MAX|MIN|SAT\d*|LO|HI)(?:_[A-Z0-9]+)*\b')
+CAST = re.compile(r"\b\w+'(?=\()")
+
+
+def operand_end(text, start, hi):
+    """End of the operand that starts at start: a closing bracket, a logical operator,
+    a ternary or a statement end."""
+    depth = 0
+    for i in range(start, hi):
+        c = text[i]
+        if c in '([{':
+            depth += 1
+        elif c in ')]}':
+            if depth == 0:
+                return i
+            depth -= 1
+        elif depth == 0 and (text.startswith('&&', i) or text.startswith('||', i) or
+                             c in '?:;,'):
+            return i
+    return hi
+
+
+def operand(text, match, hi):
+    end = operand_end(text, match.end(), hi)
+    return match.end() + len(text[match.end():end].rstrip())
+
+
+def comparisons(text, spans):
+    for lo, hi in spans:
+        for match in COMPARISON.finditer(text, lo, hi):
+            yield match, hi
+
+
+# a limit widened by one, in a comparison against a named limit or a power of two,
+# or a named limit that a ternary selects
+def limit_off(text, spans, _):
+    for match, hi in comparisons(text, spans):
+        stop = operand(text, match, hi)
+        right = text[match.end():stop]
+        if LIMIT_NAME.search(right) or '**' in right:
+            widen = ' + 1' if match.group(1).startswith('>') else ' - 1'
+            return text[:stop] + widen + text[stop:]
+    arm = re.compile(r'[?:]\s*(' + LIMIT_NAME.pattern + r')\s*[:;)]')
+    for lo, hi in spans:
+        match = arm.search(text, lo, hi)
+        if match:
+            step = ' + 1' if match.group(2) in ('MIN', 'LO') else ' - 1'
+            return text[:match.start(1)] + '(' + match.group(1) + step + ')' + \
+                text[match.end(1):]
+    return None
+
+
+# a strict order between two signals turned round, as in a tie-break
+def order_swap(text, spans, _):
+    turn = {'<': '>', '>': '<', '<=': '>=', '>=': '<='}
+    for match, hi in comparisons(text, spans):
+        stop = operand(text, match, hi)
+        right = CAST.sub('', text[match.end():stop]).strip(' ($')
+        if re.match(r'[a-z]', right) and not LIMIT_NAME.search(right):
+            return text[:match.start(1)] + turn[match.group(1)] + text[match.end(1):]
+    return None
+
+
+# the constant added ahead of a right shift, which rounds to nearest
+def rounding_term(text, spans):
+    for lo, hi in spans:
+        for shift in re.finditer(r'\)\s*>>>?', text[lo:hi]):
+            close = lo + shift.start()
+            depth = 0
+            plus = None
+            for i in range(close - 1, lo - 1, -1):
+                c = text[i]
+                if c in ')]}':
+                    depth += 1
+                elif c in '([{':
+                    if depth == 0:
+                        break
+                    depth -= 1
+                elif depth == 0 and c == '+' and plus is None and text[i - 1] == ' ':
+                    plus = i
+            if plus is None:
+                continue
+            term = CAST.sub('', text[plus + 1:close])
+            if re.search(r'\b[a-z_]\w*\b', term) or not re.search(r'\d', term):
+                continue
+            return plus, close
+    return None
+
+
+def round_drop(text, spans, _):
+    found = rounding_term(text, spans)
+    if found is None:
+        return None
+    plus, close = found
+    return text[:plus].rstrip() + text[close:]
+
+
+# half an LSB less one, so that ties round down
+def round_tie(text, spans, _):
+    found = rounding_term(text, spans)
+    if found is None:
+        return None
+    _, close = found
+    return text[:close] + ' - 1' + text[close:]
+
+
+# a sign: a unary minus removed, or a product of two signals, an arithmetic shift or a
+# signed cast negated
+def negate(text, spans, rhs):
+    for lo, hi in spans:
+        match = re.compile(r'(?<=[=(?:,])\s*(-\s*)(?=[\w(])').search(text, lo, hi)
+        if match:
+            return text[:match.start(1)] + text[match.end(1):]
+    if rhs is None:
+        return None
+    body = text[rhs:].rstrip()
+    bare = re.sub(r'\[[^\[\]]*\]', '', body)
+    product = r"[a-z_]\w*\)?\s*\*\s*(\w+'\()?[a-z_]"
+    if not body.endswith(';') or not re.search(r'>>>|\$signed|' + product, bare):
+        return None
+    return text[:rhs] + ' -(' + body[:-1].strip() + ');'
+
+
+# an element or bit select one off: a number moved by one, a - 1 dropped or a + 1 added
+def index_off(text, spans, _):
+    for lo, hi in spans:
+        for match in re.finditer(r'\[([^\[\]]+)\]', text[lo:hi]):
+            inside = match.group(1)
+            start = lo + match.start(1)
+            if re.search(r'(?<![+-]):', inside):
+                continue
+            base = re.split(r'[+-]:', inside)[0]
+            end = start + len(base)
+            if re.fullmatch(r'\s*\d+\s*', base):
+                value = int(base)
+                new = str(value - 1 if value > 0 else value + 1)
+            elif re.search(r'\s*-\s*1\s*$', base):
+                new = re.sub(r'\s*-\s*1\s*$', '', base)
+            else:
+                new = base.rstrip() + ' + 1'
+            return text[:start] + new + text[end:]
+    return None
+
+
+# the edge operators by the kind of fault, which is the row's kind
+EDGE_OPERATORS = {
+    'boundary': [('lt_to_le', swap(r'(?<![<])<(?![<=])', '<=')),
+                 ('le_to_lt', swap(r'<=', '<')),
+                 ('gt_to_ge', swap(r'(?<![>-])>(?![>=])', '>=')),
+                 ('ge_to_gt', swap(r'>=', '>'))],
+    'rounding': [('round_drop', round_drop), ('round_tie', round_tie)],
+    'limit': [('limit_off', limit_off)],
+    'sign': [('negate', negate)],
+    'priority': [('order_swap', order_swap)],
+    'index': [('index_off', index_off)],
+}
+
+
+def edge_choices(text):
+    spans, rhs = expression_spans(text)
+    choices = {}
+    for kind, operators in EDGE_OPERATORS.items():
+        for name, apply in operators:
+            new = apply(text, spans, rhs)
+            if new is not None and new != text:
+                choices.setdefault(kind, []).append((name, new))
+    return choices
+
+
+# the kind with the fewest rows so far and below the cap, so that a draw spreads over the kinds
+def edge_mutate(text, pick, drawn, cap):
+    choices = {kind: ops for kind, ops in edge_choices(text).items()
+               if drawn.get(kind, 0) < cap}
+    if not choices:
+        return None, None, None
+    fewest = min(drawn.get(kind, 0) for kind in choices)
+    kinds = [kind for kind in EDGE_OPERATORS if kind in choices and
+             drawn.get(kind, 0) == fewest]
+    kind = kinds[pick % len(kinds)]
+    name, new = choices[kind][pick % len(choices[kind])]
+    return kind, name, new
+
+
 def mutate(text, pick):
     spans, rhs = expression_spans(text)
     choices = []
@@ -182,9 +368,11 @@ def unit_files(unit):
                   if p.stem == unit or p.stem.startswith(unit + '_'))
 
 
-def candidates(unit):
+def candidates(unit, skip=()):
     lines = []
     for path in unit_files(unit):
+        if str(path.relative_to(ROOT)) in skip:
+            continue
         skipping = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
             stripped = text.strip()
@@ -204,11 +392,11 @@ def candidates(unit):
     return lines
 
 
-def shuffled(lines):
+def shuffled(lines, seed=SEED):
     with tempfile.NamedTemporaryFile() as source:
         block = b''
         for i in range(4096):
-            block += hashlib.sha256(f'{SEED}:{i}'.encode()).digest()
+            block += hashlib.sha256(f'{seed}:{i}'.encode()).digest()
         source.write(block)
         source.flush()
         result = subprocess.run(['shuf', f'--random-source={source.name}'],
@@ -271,24 +459,44 @@ def builds(tree, unit):
     return subprocess.run(command, cwd=tree, capture_output=True).returncode == 0
 
 
-def draw(_):
+# a mutant that does not build is never entered
+def enter(rows, row, scratch):
+    shutil.copy(ROOT / row['file'], scratch / row['file'])
+    apply_row(scratch, row)
+    ok = builds(scratch, row['unit'])
+    shutil.copy(ROOT / row['file'], scratch / row['file'])
+    if ok:
+        rows.append(row)
+    return ok
+
+
+def draw(args):
     rows = table_rows()
+    skip = {str(Path(name)) for name in args.skip}
     drawn = {row['unit'] for row in rows}
     quotas = {}
-    for unit, control, data, test in read_tsv(UNITS):
-        if unit in drawn:
-            continue
-        if not unit_files(unit) or len(candidates(unit)) < 4 * (int(control) + int(data)):
-            sys.exit(f'{unit}: too few logic lines to draw from, is the RTL written yet?')
-        quotas[unit] = {'control': int(control), 'data': int(data), 'test': test}
-    if not quotas:
+    edge_quotas = {}
+    for unit, control, data, edge, test in read_tsv(UNITS):
+        lines = candidates(unit, skip)
+        if unit not in drawn:
+            if len(lines) < 4 * (int(control) + int(data)):
+                sys.exit(f'{unit}: too few logic lines to draw from, is the RTL written yet?')
+            quotas[unit] = {'control': int(control), 'data': int(data), 'test': test}
+        have = sum(row['unit'] == unit and row['kind'] in EDGE_OPERATORS for row in rows)
+        if int(edge) > have:
+            if sum(bool(edge_choices(line.split('\t')[4])) for line in lines) < \
+                    4 * (int(edge) - have):
+                sys.exit(f'{unit}: too few lines for its edge mutants')
+            edge_quotas[unit] = {'left': int(edge) - have, 'test': test}
+    if not quotas and not edge_quotas:
         print('every unit in units.tsv is drawn already')
         return
-    pool = [line for unit in quotas for line in candidates(unit)]
     next_id = max((int(row['id'][1:]) for row in rows), default=0) + 1
     scratch = ROOT / 'build' / 'mutants' / 'draw'
     copy_tree(scratch)
-    for entry in shuffled(pool):
+
+    pool = [line for unit in quotas for line in candidates(unit, skip)]
+    for entry in shuffled(pool) if pool else []:
         unit, kind, file, line, old = entry.split('\t')
         if quotas[unit][kind] == 0:
             continue
@@ -297,20 +505,45 @@ def draw(_):
             continue
         row = {'id': f'm{next_id:02d}', 'file': file, 'line': line, 'old': old, 'new': new,
                'unit': unit, 'kind': kind, 'operator': operator, 'test': quotas[unit]['test']}
-        # a mutant that does not build is never entered
-        shutil.copy(ROOT / file, scratch / file)
-        apply_row(scratch, row)
-        ok = builds(scratch, unit)
-        shutil.copy(ROOT / file, scratch / file)
-        if not ok:
-            continue
-        rows.append(row)
-        quotas[unit][kind] -= 1
-        next_id += 1
+        if enter(rows, row, scratch):
+            quotas[unit][kind] -= 1
+            next_id += 1
+
+    # edge mutants take lines that no row holds, with a seed of their own
+    taken = {(row['file'], row['old']) for row in rows}
+    counts = {}
+    for row in rows:
+        if row['kind'] in EDGE_OPERATORS:
+            counts[row['kind']] = counts.get(row['kind'], 0) + 1
+    # most lines offer only an index, so the first pass caps each kind at its share
+    pool = [line for unit in edge_quotas for line in candidates(unit, skip)]
+    total = sum(counts.values()) + sum(left['left'] for left in edge_quotas.values())
+    share = -(-total // len(EDGE_OPERATORS))
+    entries = shuffled(pool, SEED + ':edge') if pool else []
+    for cap in (share, total):
+        for entry in entries:
+            unit, _, file, line, old = entry.split('\t')
+            if edge_quotas[unit]['left'] == 0 or (file, old) in taken:
+                continue
+            kind, operator, new = edge_mutate(old, next_id, counts, cap)
+            if operator is None:
+                continue
+            row = {'id': f'm{next_id:02d}', 'file': file, 'line': line, 'old': old,
+                   'new': new, 'unit': unit, 'kind': kind, 'operator': operator,
+                   'test': edge_quotas[unit]['test']}
+            if enter(rows, row, scratch):
+                taken.add((file, old))
+                counts[kind] = counts.get(kind, 0) + 1
+                edge_quotas[unit]['left'] -= 1
+                next_id += 1
+
     write_table(rows)
     for unit, left in quotas.items():
         if left['control'] or left['data']:
             print(f'{unit}: short by {left["control"]} control and {left["data"]} data mutants')
+    for unit, left in edge_quotas.items():
+        if left['left']:
+            print(f'{unit}: short by {left["left"]} edge mutants')
     print(f'{len(rows)} rows in {TABLE.relative_to(ROOT)}')
 
 
@@ -531,7 +764,10 @@ def run(args):
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest='command', required=True)
-    commands.add_parser('draw').set_defaults(handler=draw)
+    drawer = commands.add_parser('draw')
+    drawer.add_argument('--skip', nargs='*', default=[],
+                        help='RTL files to leave out of this draw, as rtl/<name>.sv')
+    drawer.set_defaults(handler=draw)
     runner = commands.add_parser('run')
     runner.add_argument('units', nargs='*')
     runner.add_argument('--build', default=str(ROOT / 'build' / 'mutants'))
