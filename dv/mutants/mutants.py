@@ -8,6 +8,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -631,10 +632,11 @@ class Runner:
 
     # the logs stay, the copy and the compiled model go
     def mutant(self, row):
+        start = time.monotonic()
         result = self.try_mutant(row)
         shutil.rmtree(self.build / row['id'] / 'tree', ignore_errors=True)
         shutil.rmtree(self.build / row['id'] / 'tb' / 'wfec_tb', ignore_errors=True)
-        return result
+        return result, round(time.monotonic() - start)
 
     def try_mutant(self, row):
         tree = self.build / row['id'] / 'tree'
@@ -656,19 +658,25 @@ class Runner:
 
     def proof(self, row, command):
         log = self.build / f"{row['id']}.proof.log"
+        start = time.monotonic()
         code = timed(['bash', '-c', command.replace('{build}', str(self.build / row['id'] /
                                                                    'proof'))],
                       ROOT, self.timeout, log)
-        return code == 0, 'timeout' if code is None else f'exit {code}'
+        return code == 0, 'timeout' if code is None else f'exit {code}', \
+            round(time.monotonic() - start)
 
 
 def run(args):
-    if not args.units:
-        sys.exit('no units given, so no mutants run')
-    rows = [row for row in table_rows() if row['unit'] in args.units]
+    if not args.units and not args.ids:
+        sys.exit('no units or ids given, so no mutants run')
+    rows = [row for row in table_rows() if (not args.units or row['unit'] in args.units) and
+            (not args.ids or row['id'] in args.ids)]
     missing = set(args.units) - {row['unit'] for row in rows}
     if missing:
         sys.exit(f'no mutants drawn for {" ".join(sorted(missing))}')
+    missing = set(args.ids) - {row['id'] for row in rows}
+    if missing:
+        sys.exit(f'no such rows: {" ".join(sorted(missing))}')
     waived = {row[0]: row[1] for row in read_tsv(WAIVED)}
     if len(waived) > 2 or not all(reason.strip() for reason in waived.values()):
         sys.exit('at most two mutants may be waived, each with its reason')
@@ -739,8 +747,9 @@ def run(args):
         if evidence.get(key, (False,))[0]:
             result = f'proved equivalent: {proved[key][1]} ({proved[key][0]})'
             kind = 'proved'
+            seconds = evidence[key][2]
         else:
-            result = futures[key].result()
+            result, seconds = futures[key].result()
             kind = result
             if result == 'survived' and key in waived:
                 result = 'waived: ' + waived[key]
@@ -751,7 +760,8 @@ def run(args):
                 kind = 'survived' if result.startswith('survived') else 'not run'
                 failed += 1
         counts[kind] = counts.get(kind, 0) + 1
-        lines.append(f"{key}\t{row['unit']}\t{row['kind']}\t{row['operator']}\t{result}")
+        lines.append(f"{key}\t{row['unit']}\t{row['kind']}\t{row['operator']}\t{seconds} s\t"
+                     f"{result}")
     pool.shutdown()
     (runner.build / 'results.tsv').write_text('\n'.join(lines) + '\n')
     print('\n'.join(lines))
@@ -770,6 +780,8 @@ def main():
     drawer.set_defaults(handler=draw)
     runner = commands.add_parser('run')
     runner.add_argument('units', nargs='*')
+    runner.add_argument('--ids', nargs='*', default=[],
+                        help='only these rows, for example m56 m57')
     runner.add_argument('--build', default=str(ROOT / 'build' / 'mutants'))
     runner.add_argument('--jobs', type=int, default=2)
     runner.add_argument('--timeout', type=int, default=900,
