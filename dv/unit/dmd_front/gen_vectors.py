@@ -80,7 +80,12 @@ def make_case(rng, name, cycles, rates, valid_prob, amplitude, windows, nco_chan
     valid = rng.random(cycles) < valid_prob
     valid[-200:] = False
     xi, xq = input_samples(rng, cycles, amplitude)
+    return finish_case(name, cycles, rates, config, coefs, valid, xi, xq, windows, nco_changes,
+                       injects, holds, resets)
 
+
+def finish_case(name, cycles, rates, config, coefs, valid, xi, xq, windows, nco_changes, injects,
+                holds, resets=()):
     enable = np.zeros((cycles, CHANNELS), dtype=bool)
     for c, spans in windows.items():
         for rise, fall in spans:
@@ -136,6 +141,25 @@ def make_case(rng, name, cycles, rates, valid_prob, amplitude, windows, nco_chan
         "counts": counts,
         "overruns": overruns,
     }
+
+
+def saturation_case():
+    """Full-scale DC on channel 0 with the filter gain just above one.
+
+    The two newest taps sum to 32769, so while the older taps still see the start-up zeros each
+    output rounds to exactly 32768 and must saturate to 32767.
+    """
+    cycles = 3000
+    config = {"r": [4] * CHANNELS, "gain": [0] * CHANNELS, "cset": [0] * CHANNELS,
+              "nco": [0] * CHANNELS}
+    config["gain"][0] = (4 << 11) | 2047
+    coefs = [[16385, 16384] + [0] * (MF_COEFS - 2)] + [[0] * MF_COEFS] * (COEF_SETS - 1)
+    valid = np.ones(cycles, dtype=bool)
+    valid[-200:] = False
+    xi = np.full(cycles, 2047, dtype=np.int64)
+    xq = np.zeros(cycles, dtype=np.int64)
+    return finish_case("mf_saturate", cycles, [4], config, coefs, valid, xi, xq,
+                       all_on(1, cycles), [], [], {})
 
 
 def write_case(case, folder):
@@ -210,6 +234,7 @@ def build_cases(seed):
     # reset in mid-traffic, with the enables left high
     cases.append(make_case(rng, "reset_mid", 30000, [4, 8, 16, 32, 64, 5], 0.9, 1500,
                            all_on(6, 30000, stagger=7), [], [], {1: 40}, resets=[(14000, 3)]))
+    cases.append(saturation_case())
     return cases
 
 
