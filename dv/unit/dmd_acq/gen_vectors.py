@@ -133,6 +133,70 @@ def make_round(rng, index, out):
     out.write('\n'.join(lines) + '\n')
 
 
+def exact_quotient(yi, yq, bits):
+    """The fractional timing quotient (32a + d) / 2d divides exactly and is 1 to 15."""
+    from wfec_dmd_model import acq
+
+    tr, ti = acq.candidate_sums(yi, yq, 0, 0, 1 - 2 * bits[:, 0], 1 - 2 * bits[:, 1])
+    early, centre, late = (int(v) for v in (tr * tr + ti * ti).sum(axis=1))
+    d = 2 * centre - early - late
+    n = 32 * abs(late - early) + d
+    return d > 0 and 2 * d <= n < 32 * d and n % (2 * d) == 0
+
+
+def horner_half(yi, yq, bits, freq):
+    """A real part of the phase recursion, before its rounding, is exactly half an LSB."""
+    from wfec_dmd_model import acq
+
+    tr, ti = acq.candidate_sums(yi, yq, 0, 0, 1 - 2 * bits[:, 0], 1 - 2 * bits[:, 1])
+    cr, ci = acq.rotation(acq.ROTATE_X, -(freq << 4) % 2**20)
+    xr, xi = int(tr[1, -1]), int(ti[1, -1])
+    for g in range(tr.shape[1] - 2, -1, -1):
+        if (xr * cr - xi * ci) % (1 << 14) == 1 << 13:
+            return True
+        xr, xi = (int(tr[1, g]) + acq.rnd(xr * cr - xi * ci, 14),
+                  int(ti[1, g]) + acq.rnd(xr * ci + xi * cr, 14))
+    return False
+
+
+def directed_round(rng, out, length, amplitude, wanted):
+    """One burst with W = 0, on-time symbols of one complex level per 16 and random samples
+    between them, drawn until the model's estimate meets wanted(yi, yq, bits, result)."""
+    from wfec_dmd_model import acq
+
+    table = rng.integers(0, 2, (4, 64, 2))
+    bits = table[0, :length]
+    symbols = (1 - 2 * bits[:, 0]) + 1j * (1 - 2 * bits[:, 1])
+    threshold = 0x800
+    while True:
+        level = rng.integers(-amplitude, amplitude + 1, (2, length // 16))
+        y = np.zeros(2 * length + 1, dtype=complex)
+        y[1::2] = np.repeat(level[0] + 1j * level[1], 16) * symbols
+        y[0::2] = rng.integers(-amplitude, amplitude + 1, length + 1) + \
+            1j * rng.integers(-amplitude, amplitude + 1, length + 1)
+        yi, yq = y.real.astype(np.int64), y.imag.astype(np.int64)
+        result = acq.acquire(yi, yq, 1, 0, bits, threshold)
+        if result.found and wanted(yi, yq, bits, result):
+            break
+    nominal = 0x1000
+    err = np.zeros(len(yi), dtype=bool)
+    expected = expected_result(yi, yq, err, nominal - 1, 0, 0, length, table, threshold)
+    lines = [f'R 1 {threshold:x} 1',
+             'U ' + ' '.join(format(w, '08x') for w in table_words(table)),
+             f'B 0 0 0 {length} {nominal:x} 0 0 {STOP_NONE} 0 {len(yi)} -1',
+             'S ' + ' '.join(format((int(i) & 0xFFFF) << 16 | (int(q) & 0xFFFF), '08x')
+                             for i, q in zip(yi, yq)),
+             'E ' + ' '.join(hexval(expected[f], b) for f, b in zip(RESULT_FIELDS, RESULT_BITS))]
+    out.write('\n'.join(lines) + '\n')
+
+
+# exact ties of the divider and of a rounding, which random bursts almost never reach
+DIRECTED = [
+    (32, 40, lambda yi, yq, bits, result: exact_quotient(yi, yq, bits)),
+    (64, 200, lambda yi, yq, bits, result: horner_half(yi, yq, bits, result.freq)),
+]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--rounds', type=int, default=60)
@@ -141,9 +205,12 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     with open(args.out, 'w') as out:
-        out.write(f'{args.rounds}\n')
+        out.write(f'{args.rounds + len(DIRECTED)}\n')
         for index in range(args.rounds):
             make_round(rng, index, out)
+        directed = np.random.default_rng(args.seed + 1000)
+        for length, amplitude, wanted in DIRECTED:
+            directed_round(directed, out, length, amplitude, wanted)
     return 0
 
 
