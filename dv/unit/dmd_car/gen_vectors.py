@@ -104,6 +104,19 @@ def stress(rng, count):
     return bursts
 
 
+def turns(rng, count):
+    """Low Es/N0 and pilot spacings with two or three look-ahead blocks, where the product of
+    consecutive pilot blocks decides how many whole turns the frequency makes per spacing."""
+    bursts = []
+    for k in range(count):
+        bursts.append(dict(uw=int(rng.choice([32, 48, 64])), pl=int(rng.choice([1, 4, 8])),
+                           pp=int(rng.integers(100, 171)), ndata=int(rng.integers(400, 900)),
+                           ch=k % CHANNELS, slot=int(rng.integers(0, UW_SLOTS)), gain=2000,
+                           addr=0x4200_0000 + 0x10000 * k, esn0=-0.5,
+                           freq=float(rng.uniform(-0.01, 0.01)), amp=4096.0, stop=-1, err=[]))
+    return bursts
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--out', required=True)
@@ -111,6 +124,8 @@ def main():
     parser.add_argument('--bursts', type=int, default=48)
     parser.add_argument('--stress', action='store_true',
                         help='short pilot spacing on every channel, for the throughput figure')
+    parser.add_argument('--turns', action='store_true',
+                        help='low Es/N0 with look-ahead blocks that set the frequency')
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -123,7 +138,12 @@ def main():
     with open(os.path.join(args.out, 'uw.txt'), 'w') as f:
         f.write(f'{flat:0128x}\n')
 
-    bursts = plan(rng, args.bursts) if not args.stress else stress(rng, args.bursts)
+    if args.stress:
+        bursts = stress(rng, args.bursts)
+    elif args.turns:
+        bursts = turns(rng, args.bursts)
+    else:
+        bursts = plan(rng, args.bursts)
     fb = open(os.path.join(args.out, 'bursts.txt'), 'w')
     fs = open(os.path.join(args.out, 'syms.txt'), 'w')
     fc = open(os.path.join(args.out, 'exp_car.txt'), 'w')

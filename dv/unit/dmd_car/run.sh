@@ -17,6 +17,8 @@ export PYTHONPATH=${PYTHONPATH:-$root/dv/model}
 python3 "$here/gen_vectors.py" --out "$build/random" || { echo "dmd_car: FAIL (vectors)"; exit 1; }
 python3 "$here/gen_vectors.py" --out "$build/stress" --stress --bursts 32 --seed 99 \
     || { echo "dmd_car: FAIL (vectors)"; exit 1; }
+python3 "$here/gen_vectors.py" --out "$build/turns" --turns --bursts 16 --seed 7 \
+    || { echo "dmd_car: FAIL (vectors)"; exit 1; }
 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $flags \
     -f "$root/rtl/wfec_dmd.f" "$here/tb_wfec_dmd_car.sv" \
     --top-module tb_wfec_dmd_car --Mdir "$build/obj" -o sim > "$build/build.log" 2>&1 \
@@ -32,11 +34,15 @@ grep -q "^dmd_car: PASS" "$build/random.log" || status=1
     +verilator+coverage+file+"$build/stress.dat" > "$build/stress.log" 2>&1
 grep "^dmd_car\|ERROR" "$build/stress.log"
 grep -q "^dmd_car: PASS" "$build/stress.log" || status=1
+"$build/obj/sim" +vectors="$build/turns" +verilator+coverage+file+"$build/turns.dat" \
+    > "$build/turns.log" 2>&1
+grep "^dmd_car\|ERROR" "$build/turns.log"
+grep -q "^dmd_car: PASS" "$build/turns.log" || status=1
 if [ -n "${WFEC_COVERAGE:-}" ]; then
     verilator_coverage --write "$WFEC_COVERAGE" "$build"/*.dat || status=1
 fi
 if [ $status -eq 0 ]; then
-    echo "dmd_car: all checks passed (random and throughput runs)"
+    echo "dmd_car: all checks passed (random, throughput and turns runs)"
 else
     echo "dmd_car: FAILED"
 fi
