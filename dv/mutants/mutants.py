@@ -714,9 +714,16 @@ def run(args):
         else:
             whole = whole or not names
             named.update(names)
-    checks = {test: pool.submit(runner.unit, baseline, test,
-                                'baseline_' + re.sub(r'\W+', '_', test.split('/', 1)[1]))
-              for test in sorted(units)}
+    # every top-level case set builds the same demodulator testbench folder, so each takes
+    # its own copy to avoid two builds writing one folder
+    checks = {}
+    for test in sorted(units):
+        tag = 'baseline_' + re.sub(r'\W+', '_', test.split('/', 1)[1])
+        tree = baseline
+        if test.startswith(DMD_SUITE):
+            tree = runner.build / tag
+            copy_tree(tree, TREE_PARTS)
+        checks[test] = pool.submit(runner.unit, tree, test, tag)
     if whole or named:
         checks['suite'] = pool.submit(runner.suite, baseline, [] if whole else sorted(named),
                                       BASELINE)
