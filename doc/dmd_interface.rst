@@ -1533,6 +1533,20 @@ release could free.
 The unit keeps ``w(j)`` modulo ``2**29``. This changes ``w * (2 t - C)`` by a
 multiple of ``2**29`` at most, so every phase ``ph`` is unchanged.
 
+Pilot spacing
+~~~~~~~~~~~~~
+
+The carrier slip limit (at most 1e-3 of bursts with more than 2 % of their
+data symbols derotated beyond 45 degrees, at Es/N0 = -0.43 dB with 2,487 data
+symbols, a 64-symbol UW and ``Pl = 8``) holds on the fixed-point model at
+``Pp = 120`` (``make accuracy-dmd``) and ``Pp = 128``
+(``make accuracy-dmd DMD_FIGURE=spacing``). 128 is the largest spacing
+measured at which it holds. Every ``Pp`` from 16 to 1,024 is accepted and
+processed as stated above, but a wider spacing shortens the look-ahead and
+leaves the UW frequency estimate to carry the phase across a whole spacing, so
+the slip rate rises steeply. The rates measured above 128 are listed with the
+known issues of the README.
+
 Throughput
 ~~~~~~~~~~
 
@@ -1687,9 +1701,12 @@ burst when the DMA accepts them. Their responses are returned in request
 order, so the responses of a burst in write-out always precede those of the
 running burst of the same channel.
 
-The report queue holds four reports. When it is full, a burst that has
+The report queue holds 20 reports, as many as the dispatch queue and the
+burst slots of all channels hold together. When it is full, a burst that has
 finished stays in its slot, and a descriptor that has failed or been aborted
-keeps its entry of the dispatch queue until a report queue entry is free.
+keeps its entry of the dispatch queue until a report queue entry is free. The
+queue cannot fill while the ring has 16 entries or fewer, because at most 16
+bursts are then in flight.
 
 A descriptor slot of the ring can be written again once ``DESC_HEAD`` has
 passed it. A report slot is free again when firmware has moved ``RPT_HEAD``
