@@ -484,9 +484,10 @@ def draw(args):
                 sys.exit(f'{unit}: too few logic lines to draw from, is the RTL written yet?')
             quotas[unit] = {'control': int(control), 'data': int(data), 'test': test}
         have = sum(row['unit'] == unit and row['kind'] in EDGE_OPERATORS for row in rows)
+        # edge operators reach far fewer lines than the plain ones, hence twice and not four times
         if int(edge) > have:
             if sum(bool(edge_choices(line.split('\t')[4])) for line in lines) < \
-                    4 * (int(edge) - have):
+                    2 * (int(edge) - have):
                 sys.exit(f'{unit}: too few lines for its edge mutants')
             edge_quotas[unit] = {'left': int(edge) - have, 'test': test}
     if not quotas and not edge_quotas:
