@@ -111,7 +111,7 @@ and run by `dv/run_dmd_tests.py` as part of `make test`.
 | `dv/tests/cases/` | test cases written for this project, the demodulator's in `dmd/` |
 | `dv/unit/` | unit testbenches |
 | `dv/mutants/` | mutant table and runner (deliberate test bugs) |
-| `formal/` | SymbiYosys proofs, including the equivalence proofs of three mutants |
+| `formal/` | SymbiYosys proofs, including the equivalence proofs of four mutants |
 | `syn/` | OpenROAD flow configuration, constraints, power grid and the gate-level check |
 | `doc/` | specification and design documents |
 | `sw/` | register headers `wfec_regs.h` and `wfec_dmd_regs.h` |
@@ -158,7 +158,7 @@ issues.
 | K = 512 convolutional job, four passes, Execute step | within 8,804 cycles | 8,756 cycles | `make test` (Viterbi unit testbench) |
 | TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles (7,025 before the LLR buffer's load port register) | `make test` (`enc_k6144_alone`) |
 | line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 97.6 % of branch arms (engine 99.7 % and 98.8 %, demodulator 99.2 % and 96.2 %), 189 of 189 functional points hit (142 of the engine, 47 of the demodulator); the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
-| mutants, every unit of both blocks | each killed, proved equivalent or waived (at most two waived) | engine: 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived; demodulator: 35 rows (m38 to m73 without m46), 35 killed in 722 s on two jobs with the nine demodulator units named in `MUTANT_UNITS`. m38 and m51 first survived and are killed by `dmd_eight_channels` and by `dmd_err_overrun` (write responses held); m46 survived because the write response's last flag was read by nothing, so the flag was removed and the row went with its line. m56 to m73 are edge mutants (comparison boundary, rounding offset, limit, sign, order and index faults), two or three for each unit but the DMA, whose files were being rewritten when they were drawn, and took 583 s of mutant time together (14 to 56 s each). m57, m58, m66, m67 and m72 first survived. They are killed by `dmd_late` (the late counter read), by the carrier unit test's low Es/N0 run with look-ahead pilot blocks, by two directed acquisition bursts (a timing quotient that divides exactly, a phase product on half an LSB) and by the front-end case `mf_saturate` | `make mutants` |
+| mutants, every unit of both blocks | each killed, proved equivalent or waived (at most two waived) | engine: 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived; demodulator: 38 rows (m38 to m77 without m46 and m51), 37 killed and m77 proved equivalent, none waived, in 795 s on two jobs with the nine demodulator units named in `MUTANT_UNITS`. m46 and m51 left the table with their lines, m46 when the write response's unread last flag was removed and m51 when the DMA's write side was rebuilt on the engine's split and address modules, and m74 and m75 are the DMA's share drawn again from the new files. m56 to m73, m76 and m77 are edge mutants (comparison boundary, rounding offset, limit, sign, order and index faults), two or three for each unit. The 22 rows from m56 on took 695 s of mutant time (2 to 71 s each). m38 first survived and is killed by `dmd_eight_channels`. m57, m58, m66, m67, m72, m75 and m76 first survived. They are killed by `dmd_late` (the late counter read), by the carrier unit test's low Es/N0 run with look-ahead pilot blocks, by two directed acquisition bursts (a timing quotient that divides exactly, a phase product on half an LSB), by the front-end case `mf_saturate`, by `dmd_history_mix` and by the new case `dmd_desc_reads_ahead` (two descriptor reads outstanding). m77 first survived every top-level case, and `formal/dmd_dma_wr` proves that the count term it changes never decides the write hold | `make mutants` |
 | CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | with an engine synthesis on three threads beside it: lint 12 s, test 187 s and elab 82 s (281 s together, both blocks), ram-map 77 s, coverage 365 s, mutants 1,172 s (53 rows of both blocks), formal 2,074 s beside them, 2,358 s in all, every target passed | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | this RTL synthesized: 342,040 cells, 9.98 mm2, +2.457 ns on the synthesized netlist; its global placement was stopped unfinished after about an hour on three threads, so there is no placed figure for it. Earlier, the release RTL synthesized: 343,197 cells, 9.95 mm2, 82 SRAM macros. Placed run, on the RTL before the Viterbi group select and the DMA write-buffer parity: +2.618 ns on the synthesized netlist, -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf` (-5.183 ns), then `wfec_vit` (-1.502 ns, before its change), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns); every other unit +0.36 ns or better | `make synth` |
 | layout per unit, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not completed, see known issues. Worst setup slack after placement, clock-tree synthesis and global routing: `wfec_vit` +1.52, +1.48 ns; `wfec_siso` +2.40, +0.42, +0.36 ns; the rest at `WFEC_KMAX` 2048 -3.34, -1.19 ns | `make pnr` |
@@ -338,9 +338,15 @@ Demodulator:
   sample buffer's hold are held by concurrent assertions and the top-level
   cases only), and no cover properties, so its functional coverage is empty.
   Its line and branch figures are in `doc/coverage.rst`.
-- The DMA unit has no edge mutants (m56 to m73 cover the other eight units), because its
-  read and write files were being rewritten when those rows were drawn, and
-  `rtl/wfec_dmd_dma.sv` alone has too few logic lines to draw from.
+- The proof of mutant m77 (`formal/dmd_dma_wr`) holds under the AXI rule that
+  no write response comes while the DMA's response queue is empty.
+  `wfec_dmd_dma_wr` asserts that rule in every top-level test, which is a
+  check in simulation, not a proof over all bus slaves.
+- `dmd_desc_reads_ahead` depends on the cycle timing of descriptor fetching.
+  On this RTL it passes with its doorbell up to 11,400 cycles (not at 12,000),
+  and mutant m76 fails it from 10,200 cycles on (not at 9,800). The doorbell
+  sits at 10,800, so a change of fetch timing by more than about 600 cycles
+  needs it moved again.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
   overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
   inputs of the burst-level run or accepted as any outcome the specification
