@@ -20,6 +20,8 @@ TB_FILES = ['dv/tb/wfec_tb_pkg.sv', 'dv/tb/wfec_tb_apb_if.sv', 'dv/tb/wfec_tb_ap
 # the engine suite's Verilator options and known-failure list serve both suites
 VERILATOR = list(suite.VERILATOR)
 TIMEOUT = 900
+# exit status when every failure is a wall-clock time-out, which the mutant runner never counts as a kill
+TIMED_OUT = 124
 
 sys.path.insert(0, str(ROOT / 'dv' / 'model'))
 
@@ -114,7 +116,7 @@ def main():
         return 1
 
     known = read_known()
-    passes = fails = expected_fails = 0
+    passes = fails = expected_fails = timeouts = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for name, ok, text in pool.map(lambda c: run_case(binary, c), cases):
             if ok:
@@ -127,10 +129,13 @@ def main():
                 print(f'KNOWN FAIL {name}: {text} ({known[name]})')
             else:
                 fails += 1
+                timeouts += text.startswith('time-out')
                 print(f'FAIL {name}: {text}')
     if expected_fails:
         print(f'{expected_fails} known failures, listed in {suite.KNOWN.relative_to(ROOT)}')
     print(f'{passes} passed, {fails} failed')
+    if fails and fails == timeouts:
+        return TIMED_OUT
     return 0 if fails == 0 else 1
 
 

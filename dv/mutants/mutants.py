@@ -564,6 +564,8 @@ UNIT_BINARIES = {
 # the demodulator's top-level cases, by name
 DMD_SUITE = 'python3 dv/run_dmd_tests.py'
 DMD_SUITE_BINARY = 'build/dmd_tb/obj/sim'
+# run_dmd_tests.py's exit status when its only failures are its own wall-clock time-outs
+DMD_TIMED_OUT = 124
 # what a mutant tree needs: the sources and the tests
 TREE_PARTS = ['rtl', 'dv']
 # a top-level status that kills; TIMEOUT is wall-clock time and never kills
@@ -625,7 +627,7 @@ class Runner:
         if binary is None:
             sys.exit(f'{test}: no known binary, so a build error cannot be told from a kill')
         code = timed(['bash', '-c', test], tree, self.timeout, self.build / f'{tag}.log')
-        if code is None:
+        if code is None or (test.startswith(DMD_SUITE) and code == DMD_TIMED_OUT):
             return 'timeout'
         if code != 0 and not (tree / binary).exists():
             return 'no build'
