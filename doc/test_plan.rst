@@ -176,6 +176,10 @@ item                        contents
                             of two)
 ``formal/out_client``,      mutants m31 and m34 change no output (unbounded)
 ``formal/vit_wb``
+``formal/dmd_dma_wr``        mutant m77 of the demodulator DMA never changes
+                            the write hold (k-induction, with the AXI rule
+                            that no response arrives on an empty queue
+                            checked over the suite)
 ``dv/model/tests``          model self-tests (round trips, CRC, interleaver,
                             hand-worked de-matching)
 ==========================  ===================================================
@@ -353,6 +357,12 @@ across the units. They are deliberate test bugs, applied only to a copy of
 kill it. A mutant of a unit with its own testbench runs against that testbench,
 and every other mutant runs against the named top-level tests. ``make mutants``
 runs the rows of every unit in ``dv/mutants/units.tsv``.
+
+Each unit's share in ``units.tsv`` has a control, a data and an edge count.
+Edge rows change a comparison's boundary, a rounding offset, a saturation
+limit, a sign, the order of a tie-break or an index by one, which a stuck-at
+row does not reach. Every demodulator unit has at least two. Edge rows are
+drawn with their own seed from lines not already in the table.
 
 A row is found by its old text, so rows survive edits and file splits. The
 hinted line is taken when it holds the text, and otherwise the one line with
