@@ -176,7 +176,7 @@ item                        contents
                             of two)
 ``formal/out_client``,      mutants m31 and m34 change no output (unbounded)
 ``formal/vit_wb``
-``formal/dmd_dma_wr``        mutant m77 of the demodulator DMA never changes
+``formal/dmd_dma_wr``       mutant m77 of the demodulator DMA never changes
                             the write hold (k-induction, with the AXI rule
                             that no response arrives on an empty queue
                             checked over the suite)
