@@ -273,7 +273,6 @@ file                          lines  line %  branches  branch %
 ``wfec_vit_acs.sv``              83    98.8        26      96.2
 ``wfec_vit_best.sv``             43   100.0        12     100.0
 ``wfec_vit_wb.sv``               18   100.0         8     100.0
-============================  =====  ======  ========  ========
 total                          7656    99.5      1998      97.6
 ============================  =====  ======  ========  ========
 
