@@ -1,7 +1,18 @@
+// sizes that the proofs reduce
+`ifndef WFEC_DMD_CHANNELS
+`define WFEC_DMD_CHANNELS 8
+`endif
+`ifndef WFEC_DMD_SBUF_DEPTH
+`define WFEC_DMD_SBUF_DEPTH 512
+`endif
+`ifndef WFEC_DMD_RING_LOG2
+`define WFEC_DMD_RING_LOG2 8
+`endif
+
 package wfec_dmd_pkg;
 
   // channels and sample path
-  parameter int unsigned CHANNELS = 8;
+  parameter int unsigned CHANNELS = `WFEC_DMD_CHANNELS;
   parameter int unsigned CH_W = $clog2(CHANNELS);
   parameter int unsigned SMP_W = 12;
   parameter int unsigned IQ_W = 16;
@@ -23,7 +34,7 @@ package wfec_dmd_pkg;
   parameter int unsigned CSET_W = $clog2(COEF_SETS);
 
   // sample buffer, four samples a word
-  parameter int unsigned SBUF_DEPTH = 512;
+  parameter int unsigned SBUF_DEPTH = `WFEC_DMD_SBUF_DEPTH;
   parameter int unsigned SBUF_GROUP = 4;
   parameter int unsigned SBUF_WORDS = SBUF_DEPTH / SBUF_GROUP;
   parameter int unsigned SBUF_WADDR_W = $clog2(SBUF_WORDS);
@@ -67,7 +78,7 @@ package wfec_dmd_pkg;
   parameter int unsigned APB_DW = 32;
 
   // rings
-  parameter int unsigned RING_MAX_LOG2 = 8;
+  parameter int unsigned RING_MAX_LOG2 = `WFEC_DMD_RING_LOG2;
   parameter int unsigned PTR_W = RING_MAX_LOG2 + 1;
   parameter int unsigned TAG_W = RING_MAX_LOG2;
   parameter int unsigned DESC_BYTES = 32;
