@@ -60,6 +60,29 @@ module wfec_dmd_acq_sched
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(win));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |eligible |-> |win);
+
+  // a take goes to a request in its second cycle, never to a stopped channel, and to the earliest
+  // deadline with the lower channel on a tie
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take == (o_taken != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> i_idle && o_taken[o_take_ch]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_idle && (i_req & $past(
+      i_req
+  ) & ~i_stop) != '0 |-> o_take);
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_order
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_taken[c] |-> i_req[c] && $past(
+        i_req[c]
+    ) && !i_stop[c]);
+    for (genvar d = 0; d < CHANNELS; d++) begin : g_other
+      if (d != c) begin : g_pair
+        assert property (@(posedge i_clk) disable iff (!i_rst_n) o_taken[c] && i_req[d] && $past(
+            i_req[d]
+        ) && !i_stop[d] |-> $signed(
+            i_deadline[c] - i_deadline[d]
+        ) < 0 || (i_deadline[c] == i_deadline[d] && c < d));
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -339,6 +339,134 @@ module wfec_dmd_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) halted |-> !o_desc_rd_valid || $past(
       o_desc_rd_valid
   ));
+
+  // one report per fetched descriptor: queued once, written once
+  localparam int unsigned TAGS = 1 << TAG_W;
+  localparam int unsigned EARLY_BOUND = (PREFETCH + 1) * (CHANNELS + 1);
+
+  logic [TAG_W-1:0] fetch_tag, push_tag, write_tag, arrive_tag;
+  logic push;
+  logic [TAGS-1:0] fetched_r, queued_r, arrived_r, dispatched_r, abort_wait_r, early_r;
+  logic [TAGS-1:0][7:0] early_age_r;
+  logic [PREFETCH-1:0][TAG_W-1:0] arrive_order_r;
+  logic [$clog2(PREFETCH+1)-1:0] arrive_count_r;
+  logic arrive_fails;
+  logic [CHANNELS-1:0][1:0][TAG_W-1:0] ran_r;
+  logic [CHANNELS-1:0][1:0] ran_count_r;
+
+  assign fetch_tag = TAG_W'(desc_head) & TAG_W'((1 << ring_log2) - 1);
+  assign push = rpt_ready != '0;
+  assign write_tag = TAG_W'(o_rpt_wr_data[0][7:0]);
+  assign arrive_tag = arrive_order_r[0];
+
+  always_comb begin
+    push_tag = '0;
+    for (int s = 0; s <= CHANNELS; s++) if (rpt_ready[s]) push_tag = rpt[s].tag;
+  end
+
+  // the read's own result and the descriptor checks as the fetch unit stores them
+  assign arrive_fails = i_desc_beat_err || i_desc_beat_parity ||
+      u_fetch.entry_nxt[u_fetch.fill_ptr_r].err || u_fetch.entry_nxt[u_fetch.fill_ptr_r].parity ||
+      u_fetch.entry_nxt[u_fetch.fill_ptr_r].check != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush || ring_restart) begin
+      fetched_r <= '0;
+      queued_r <= '0;
+      arrived_r <= '0;
+      dispatched_r <= '0;
+      abort_wait_r <= '0;
+      early_r <= '0;
+      early_age_r <= '0;
+      arrive_count_r <= '0;
+      ran_count_r <= '0;
+    end else begin
+      logic [$clog2(PREFETCH+1)-1:0] count;
+      count = arrive_count_r;
+      // a cycle in which the report queue turns a waiting report away is not counted
+      for (int t = 0; t < TAGS; t++) begin
+        if (early_r[t] && !(rpt_valid != '0 && rpt_ready == '0)) begin
+          early_age_r[t] <= early_age_r[t] + 8'd1;
+        end
+      end
+      if (i_desc_beat_valid && i_desc_beat_last && u_fetch.discard_r == '0 && count != '0) begin
+        arrived_r[arrive_tag] <= 1'b1;
+        if ((arrive_fails || abort_wait_r[arrive_tag] || (abort_valid && abort_tag == arrive_tag))
+            && !early_r[arrive_tag]) begin
+          early_r[arrive_tag] <= 1'b1;
+          early_age_r[arrive_tag] <= '0;
+        end
+        for (int k = 0; k < PREFETCH - 1; k++) arrive_order_r[k] <= arrive_order_r[k+1];
+        count = count - 1'b1;
+      end
+      if (o_desc_rd_valid && i_desc_rd_ready && !halted) begin
+        fetched_r[fetch_tag] <= 1'b1;
+        arrived_r[fetch_tag] <= 1'b0;
+        dispatched_r[fetch_tag] <= 1'b0;
+        abort_wait_r[fetch_tag] <= 1'b0;
+        arrive_order_r[count] <= fetch_tag;
+        count = count + 1'b1;
+      end
+      arrive_count_r <= count;
+      if (dispatch != '0) dispatched_r[dispatch_burst.tag] <= 1'b1;
+
+      // an abort before dispatch is timed from the write, or from the last beat if later
+      if (abort_valid && fetched_r[abort_tag] && !queued_r[abort_tag] &&
+          !dispatched_r[abort_tag] && !early_r[abort_tag]) begin
+        if (arrived_r[abort_tag]) begin
+          early_r[abort_tag] <= 1'b1;
+          early_age_r[abort_tag] <= '0;
+        end else begin
+          abort_wait_r[abort_tag] <= 1'b1;
+        end
+      end
+
+      // the tags of the bursts that ran on each channel, oldest first
+      for (int c = 0; c < CHANNELS; c++) begin
+        logic [1:0] ran;
+        ran = ran_count_r[c];
+        if (push && ran != '0 && push_tag == ran_r[c][0]) begin
+          ran_r[c][0] <= ran_r[c][1];
+          ran = ran - 2'd1;
+        end
+        if (i_armed[c]) begin
+          ran_r[c][ran[0]] <= pending[c].tag;
+          ran = ran + 2'd1;
+        end
+        ran_count_r[c] <= ran;
+      end
+
+      if (push) begin
+        queued_r[push_tag] <= 1'b1;
+        early_r[push_tag]  <= 1'b0;
+      end
+      if (o_rpt_wr_valid && i_rpt_wr_ready) begin
+        fetched_r[write_tag] <= 1'b0;
+        queued_r[write_tag]  <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_desc_rd_valid && i_desc_rd_ready && !halted |-> !fetched_r[fetch_tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   push |-> fetched_r[push_tag] && !queued_r[push_tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rpt_wr_valid && i_rpt_wr_ready |-> queued_r[write_tag]);
+
+  // a burst that ran reports after every older burst that ran on its channel, a descriptor that
+  // never becomes active is queued within the bound, and an abort stops a running burst at once
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_order
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     push && ran_count_r[c] == 2'd2 |-> push_tag != ran_r[c][1]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     abort_valid && o_active_valid[c] && o_active[c].tag == abort_tag && !flush
+                     |=> o_stop[c]);
+  end
+  for (genvar t = 0; t < TAGS; t++) begin : g_early
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     early_r[t] |-> 32'(early_age_r[t]) < EARLY_BOUND);
+  end
 `endif
 
 endmodule

@@ -421,6 +421,30 @@ module wfec_dmd_demap
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         buf_we && d3_ch_r == CH_W'(c) |-> 32'(SLOT_PTR_W'(wptr_r[c] - rptr_r[c])) < OUT_WORDS);
   end
+
+  // a request lies in its burst's output range, within 16 beats and one 4 KB page, and the last
+  // one ends the range with the burst's padding
+  logic [AXI_AW:0] form_lo, form_hi, range_lo, range_hi;
+  logic [NDATA_W-1:0] form_ndata;
+
+  assign form_ndata = i_active[form_ch].ndata;
+  assign form_lo = (AXI_AW + 1)'(req_in.addr);
+  assign form_hi = form_lo + (AXI_AW + 1)'({req_in.beats, 3'd0});
+  assign range_lo = (AXI_AW + 1)'(i_active[form_ch].out_addr);
+  assign range_hi = range_lo + (AXI_AW + 1)'({(form_ndata + NDATA_W'(3)) >> 2, 3'd0});
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      form |-> req_in.beats != '0 && 32'(req_in.beats) <= AXI_MAX_BEATS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      form |-> form_lo >= range_lo && form_hi <= range_hi);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      form |-> req_in.addr[11:0] == '0 || form_hi[AXI_AW-1:12] == form_lo[AXI_AW-1:12] ||
+      form_hi[11:0] == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      form |-> req_in.last == (form_hi == range_hi));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      form && req_in.last |->
+      (AXI_AW + 1)'(req_in.pad_bytes) == range_hi - range_lo - (AXI_AW + 1)'({form_ndata, 1'b0}));
 `endif
 
 endmodule

@@ -247,6 +247,34 @@ module wfec_dmd_sbuf
   ));
   // a word in the history is the one the write port filled
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> (write_idx[SBUF_LANE_W-1:0] == '0));
+
+  // A read of a held word in the history is served from the word it names, unless the channel's
+  // overrun pulses in the next cycle. An overrun since the hold rose waives the check.
+  logic [SIDX_W-1:0] written_idx_r[RAM_DEPTH];
+  logic [CHANNELS-1:0] lost_r;
+  logic [SIDX_W-1:0] hold_margin;
+  logic held_read;
+
+  always_ff @(posedge i_clk) begin
+    if (write) written_idx_r[{wch_r, write_idx[SBUF_LANE_W+:RAM_AW-CH_W]}] <= write_idx;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (!i_rst_n || !i_hold_valid[c]) lost_r[c] <= 1'b0;
+      else if (overrun_r[c]) lost_r[c] <= 1'b1;
+    end
+  end
+
+  assign hold_margin = request_idx - i_hold_idx[request.ch];
+  assign held_read = accept && i_ch_enable[request.ch] && !restart[request.ch] &&
+      i_hold_valid[request.ch] && !hold_margin[SIDX_W-1] && !lost_r[request.ch] &&
+      distance >= GROUP && distance <= history;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   held_read && !(served && written_idx_r[raddr] == request_idx) |=>
+                   o_overrun[$past(
+      request.ch
+  )]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && served |-> written_idx_r[raddr] == request_idx);
 `endif
 
 endmodule
