@@ -1,0 +1,153 @@
+Demodulator proofs
+==================
+
+The SymbiYosys proofs of the demodulator are in ``formal/dmd_*``. Each harness
+drives one unit from free inputs, under assumptions that restate what the
+specification requires of the units around it, and checks the unit's own
+promises with immediate assertions. The sizes are reduced through defines of
+``wfec_dmd_pkg`` (``WFEC_DMD_CHANNELS``, ``WFEC_DMD_RING_LOG2`` and
+``WFEC_DMD_SBUF_DEPTH``), so the RTL is proved as written. Every property is
+also written as a concurrent assertion at the end of its unit, or in
+``wfec_dmd_ctrl`` for the properties of the controller as a whole, and these
+run in every demodulator top-level test.
+
+``make formal`` runs the default tasks of every ``.sby`` file and requires
+``DONE (PASS`` from each. The tasks that show a known fault are not default
+tasks and are run by name, for example
+``sby -f formal/dmd_demap/wfec_dmd_demap.sby stop_head``.
+
+Proofs
+------
+
+==========================  ====================  ===============  ==========
+proof                       method and depth      sizes            time
+==========================  ====================  ===============  ==========
+``formal/dmd_acq_sched``    k-induction, closed   four channels    3 s
+                            at depth 3
+``formal/dmd_sbuf``         bounded, depth 30     two channels,    213 s
+                                                  8 samples
+``formal/dmd_demap``        k-induction, closed   two channels     9 s
+                            at depth 4
+``formal/dmd_ctrl_fetch``   bounded, depth 24     two channels,    173 s
+                                                  ring of four
+``formal/dmd_ctrl_chan``    bounded, depth 30     one channel,     62 s
+                                                  ring of four
+==========================  ====================  ===============  ==========
+
+The times are wall-clock times of all default tasks of one file, cover
+included, run with ``sby -j 1`` beside other jobs on the shared machine.
+
+Acquisition order
+~~~~~~~~~~~~~~~~~
+
+``formal/dmd_acq_sched`` proves that the acquisition scheduler takes only a
+request in its second cycle or later, never a stopped channel, exactly one
+channel and only while the unit is idle, and that it takes the request with
+the earliest deadline by the signed 32-bit difference, the lower channel on a
+tie. An idle unit with an eligible request always takes one. The harness
+requires that a request keeps its deadline until it is taken and falls in the
+cycle after a take or a stop, and that the deadlines of waiting requests lie
+within 2**30 cycles of one another. The specification orders deadlines that
+lie within 2**31 cycles of one another, but three or more such deadlines can
+form a cycle in which no request is earliest.
+
+Sample buffer hold
+~~~~~~~~~~~~~~~~~~
+
+``formal/dmd_sbuf`` watches one word of one channel from the cycle in which
+the word is in the history and covered by the hold, as long as the hold keeps
+covering it. A read of the word accepted in that time must return the four
+samples that were written into it, unless the channel's overrun pulses
+between the start of the watch and the response. Each filter output carries
+its own sample index and a set ``err`` flag, so a response from another word
+or a refused read cannot match. The hold stays at or behind the write index,
+filter outputs come at most every other cycle and never in the first cycle of
+an enable, and error injection is off. At depth 30 a channel writes up to 15
+samples, which fills its ring, overwrites the first word and reads it back.
+Indices stay below 256, so the wrap of the 32-bit index is not covered.
+
+LLR requests
+~~~~~~~~~~~~
+
+``formal/dmd_demap`` proves without a bound that every request the demapper
+forms lies inside its burst's output range, from ``out_addr`` to
+``out_addr + 8 * ceil(N / 4)``, has 1 to 16 beats, stays in one 4 KB page,
+carries ``last`` exactly when it ends the range and carries the padding
+``8 * ceil(N / 4) - 2 * N`` on the last request and zero on the others. The
+harness holds a burst's output address and length from its first symbol until
+its last request is formed or a stop, and ranges do not wrap at ``2**32``.
+Symbol values and gains are zero and the output buffer is a cut point, because
+no request depends on them. The requests are checked where the demapper forms
+them, and the request queue in front of the port is taken as correct.
+
+Report paths
+~~~~~~~~~~~~
+
+The controller is proved in two parts, because a harness around the whole of
+``wfec_dmd_ctrl`` reached only depth 23 in five minutes.
+
+``formal/dmd_ctrl_fetch`` proves that every fetched descriptor leaves the
+dispatch queue once, by a report of its own or by a dispatch to its channel,
+that dispatches keep ring order, and that a descriptor that fails its read or
+a check, or is aborted before dispatch, is reported within
+``(PREFETCH + 1) * (CHANNELS + 1)`` cycles of the last beat of its read or of
+the ``ABORT`` write, whichever is later. At two channels that is 15 cycles, and
+at eight it is the specification's 45. The harness computes the checks of
+Checks in the specification from the beats itself. The conversion is replaced
+by a stand-in that answers within four cycles with a free late flag, reads are
+ready and every beat arrives within three cycles, and a waiting report is
+taken within ``CHANNELS + 1`` cycles. The first descriptor can arrive by cycle
+6, so a miss of the bound can show within depth 24 only for the first few
+descriptors.
+
+``formal/dmd_ctrl_chan`` proves for one channel's two burst slots that every
+report names a dispatched burst that has no report yet, that bursts that ran
+report in the order in which they ran, that an ``ABORT`` of the running burst
+stops it in the next cycle, that an aborted pending burst is reported within 8
+cycles, and that a slot without a burst running or armed is reported within 16
+cycles. Requests, write responses and the report handshake each complete
+within three cycles, and the watchdog is off.
+
+The report queue and ring (``wfec_dmd_ctrl_rpt``) are not part of either
+proof. The assertions in ``wfec_dmd_ctrl`` check the whole path in simulation:
+one report queued and one written per fetched descriptor, the order of bursts
+that ran on each channel, the bound of 45 cycles while the report queue has
+space, and the stop after an abort of a running burst.
+
+Known failures
+~~~~~~~~~~~~~~
+
+Four tasks show faults and are not default tasks.
+
+=================================  ============================================
+task                               fault
+=================================  ============================================
+``dmd_demap`` ``stop_rule``        After ``stop[c]`` the demapper offers a
+                                   request of the channel that was not on
+                                   offer in the cycle before the stop. A
+                                   request formed in the cycle of the cause is
+                                   offered from the cycle of the stop.
+``dmd_demap`` ``stop_head``        A request of the stopped channel queued
+                                   behind another channel's request is offered
+                                   after the stop. If it waits two cycles the
+                                   controller has ended the stopped burst
+                                   without it, and by a reading of the RTL
+                                   the request is counted against whichever
+                                   slot the controller's take logic then
+                                   selects.
+``dmd_ctrl_fetch`` ``tag_reuse``   Reports come in completion order, so
+                                   ``RPT_TAIL`` can let the fetch read a ring
+                                   slot again while the burst read from it
+                                   earlier still waits. Two bursts in flight
+                                   then carry one ring index.
+``dmd_ctrl_chan`` ``abort_armed``  An ``ABORT`` in the cycle of ``armed[c]``
+                                   ends the burst as pending (detail 1)
+                                   without a stop, although ``armed[c]``
+                                   means that the tracker has taken the burst
+                                   up and runs it.
+=================================  ============================================
+
+The default tasks leave these cases out through assumptions: the demapper
+proof checks requests where they are formed, the fetch harness reads no ring
+slot again while it is in the unit, and the channel harness sends no
+``ABORT`` for the pending burst in the cycle of ``armed``.

@@ -95,7 +95,8 @@ that cover them. Firmware includes `sw/wfec_regs.h`.
 
 Its registers, descriptor and report layouts and every algorithm are specified
 in `doc/dmd_interface.rst`, its microarchitecture is in
-`doc/dmd_architecture.rst`, and firmware includes `sw/wfec_dmd_regs.h`. The
+`doc/dmd_architecture.rst`, its proofs are in `doc/dmd_formal.rst`, and
+firmware includes `sw/wfec_dmd_regs.h`. The
 top-level cases in `dv/tests/cases/dmd/` are built by `dv/model/dmd_case.py`
 from the bit-exact model, which checks every LLR byte and every report field,
 and run by `dv/run_dmd_tests.py` as part of `make test`.
@@ -315,11 +316,36 @@ Demodulator:
   64 data symbols) is not run as a case.
 - The report queue's RAM is never written, because four reports fit in the
   prefetch queue of `wfec_fifo_ram` in front of it, so its area is wasted.
-- The demodulator has no SymbiYosys proof yet (one report per fetched
-  descriptor, report order per channel, the immediate-report bound and the
-  sample buffer's hold are held by concurrent assertions and the top-level
-  cases only), and no cover properties, so its functional coverage is empty.
-  Its line and branch figures are in `doc/coverage.rst`.
+- The demodulator's proofs (`doc/dmd_formal.rst`) are unbounded for the
+  acquisition order and the LLR request ranges, and bounded for the sample
+  buffer's hold (depth 30, 8 samples a channel), the dispatch queue (depth 24)
+  and the channel slots (depth 30). The controller is proved in those two
+  parts, and the report queue and ring only by the concurrent assertions of
+  `wfec_dmd_ctrl` in the top-level cases. The demodulator has no functional
+  cover points, so its functional coverage is empty. Its line and branch
+  figures are in `doc/coverage.rst`.
+- Known failures of the demodulator proofs, kept out of `make formal` as
+  tasks that are not default and run by name:
+  - `formal/dmd_demap` task `stop_rule`: after `stop[c]` the demapper offers
+    a request of the channel that was not on offer in the cycle before the
+    stop, against Errors, abort and watchdog of the specification.
+  - `formal/dmd_demap` task `stop_head`: a request of the stopped channel
+    queued behind another channel's request is still offered after the stop,
+    so the controller can end the stopped burst before that request is taken.
+    By a reading of `wfec_dmd_ctrl_chan`, not by a run, the request is then
+    counted against whichever slot its take logic selects.
+  - `formal/dmd_ctrl_fetch` task `tag_reuse`: reports come in completion
+    order, so `RPT_TAIL` can let the fetch read a ring slot again while the
+    burst read from it earlier still waits for its channel, and two bursts in
+    flight then carry one ring index. An `ABORT` of that index and the report
+    index are then ambiguous.
+  - `formal/dmd_ctrl_chan` task `abort_armed`: an `ABORT` in the cycle of
+    `armed[c]` ends the burst as pending (status 5, detail 1) and sends no
+    stop, although by the specification `armed[c]` means that the tracker has
+    taken the burst up and runs it.
+  The default tasks assume these cases away. The assertion on ring-slot reuse
+  in `wfec_dmd_ctrl` did not fire in the top-level cases, and the other three
+  cases have no assertion in simulation.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
   overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
   inputs of the burst-level run or accepted as any outcome the specification
