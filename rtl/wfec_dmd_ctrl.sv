@@ -349,6 +349,8 @@ module wfec_dmd_ctrl
   logic [TAGS-1:0] fetched_r, queued_r, arrived_r, dispatched_r, abort_wait_r, early_r;
   logic [TAGS-1:0][7:0] early_age_r;
   logic [PREFETCH-1:0][TAG_W-1:0] arrive_order_r;
+  logic [TAGS-1:0][PTR_W-1:0] fetch_seq_r;
+  logic [PTR_W-1:0] fetch_count_r;
   logic [$clog2(PREFETCH+1)-1:0] arrive_count_r;
   logic arrive_fails;
   logic [CHANNELS-1:0][1:0][TAG_W-1:0] ran_r;
@@ -379,6 +381,7 @@ module wfec_dmd_ctrl
       early_r <= '0;
       early_age_r <= '0;
       arrive_count_r <= '0;
+      fetch_count_r <= '0;
       ran_count_r <= '0;
     end else begin
       logic [$clog2(PREFETCH+1)-1:0] count;
@@ -405,6 +408,8 @@ module wfec_dmd_ctrl
         dispatched_r[fetch_tag] <= 1'b0;
         abort_wait_r[fetch_tag] <= 1'b0;
         arrive_order_r[count] <= fetch_tag;
+        fetch_seq_r[fetch_tag] <= fetch_count_r;
+        fetch_count_r <= fetch_count_r + 1'b1;
         count = count + 1'b1;
       end
       arrive_count_r <= count;
@@ -462,6 +467,14 @@ module wfec_dmd_ctrl
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      abort_valid && o_active_valid[c] && o_active[c].tag == abort_tag && !flush
                      |=> o_stop[c]);
+  end
+  // dispatches keep ring order: no older descriptor waits, other than in the report register
+  for (genvar t = 0; t < TAGS; t++) begin : g_dispatch
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     dispatch != '0 && fetched_r[t] && !queued_r[t] && !dispatched_r[t] &&
+                     TAG_W'(t) != dispatch_burst.tag && !(rpt_valid[0] && rpt[0].tag == TAG_W'(t))
+                     |-> PTR_W'(fetch_count_r - fetch_seq_r[t]) <
+                     PTR_W'(fetch_count_r - fetch_seq_r[dispatch_burst.tag]));
   end
   for (genvar t = 0; t < TAGS; t++) begin : g_early
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
