@@ -278,10 +278,11 @@ module wfec_dmd_ctrl_fetch_fv
         assert (burst.ch == channel_r[dispatch_tag] && dispatch[channel_r[dispatch_tag]]);
       end
 
-      // dispatches in ring order: nothing older is still waiting to leave
+      // dispatches in ring order: nothing older waits, other than in the report register
       if (dispatched) begin
         for (int t = 0; t < RING; t++) begin
-          if (fetched_r[t] && TAG_W'(t) != dispatch_tag && !(report && report_tag == TAG_W'(t))) begin
+          if (fetched_r[t] && TAG_W'(t) != dispatch_tag && !(rpt_valid && report_tag == TAG_W'(t)))
+          begin
             assert (PTR_W'(fetch_ptr_r - order_r[t]) < PTR_W'(fetch_ptr_r - order_r[dispatch_tag]));
           end
         end
