@@ -9,7 +9,9 @@ promises with immediate assertions. The sizes are reduced through defines of
 ``WFEC_DMD_SBUF_DEPTH``), so the RTL is proved as written. Every property is
 also written as a concurrent assertion at the end of its unit, or in
 ``wfec_dmd_ctrl`` for the properties of the controller as a whole, and these
-run in every demodulator top-level test.
+run in every demodulator top-level test. The exceptions are the two bounds of
+the channel-slot proof, which count the harness's own response times, and the
+invariants that only help the induction of the demapper proof.
 
 ``make formal`` runs the default tasks of every ``.sby`` file and requires
 ``DONE (PASS`` from each. The tasks that show a known fault are not default
@@ -28,7 +30,7 @@ proof                       method and depth      sizes            time
                                                   8 samples
 ``formal/dmd_demap``        k-induction, closed   two channels     9 s
                             at depth 4
-``formal/dmd_ctrl_fetch``   bounded, depth 24     two channels,    173 s
+``formal/dmd_ctrl_fetch``   bounded, depth 24     two channels,    159 s
                                                   ring of four
 ``formal/dmd_ctrl_chan``    bounded, depth 30     one channel,     62 s
                                                   ring of four
@@ -110,9 +112,11 @@ within three cycles, and the watchdog is off.
 
 The report queue and ring (``wfec_dmd_ctrl_rpt``) are not part of either
 proof. The assertions in ``wfec_dmd_ctrl`` check the whole path in simulation:
-one report queued and one written per fetched descriptor, the order of bursts
-that ran on each channel, the bound of 45 cycles while the report queue has
-space, and the stop after an abort of a running burst.
+one report queued and one written per fetched descriptor, dispatch in ring
+order, the order of bursts that ran on each channel, the bound of 45 cycles
+while the report queue takes reports, and the stop after an abort of a running
+burst. The bound there starts from the fetch unit's own check result, where the
+proof computes the checks itself.
 
 Known failures
 ~~~~~~~~~~~~~~
