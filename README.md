@@ -95,7 +95,8 @@ that cover them. Firmware includes `sw/wfec_regs.h`.
 
 Its registers, descriptor and report layouts and every algorithm are specified
 in `doc/dmd_interface.rst`, its microarchitecture is in
-`doc/dmd_architecture.rst`, and firmware includes `sw/wfec_dmd_regs.h`. The
+`doc/dmd_architecture.rst`, its proofs are in `doc/dmd_formal.rst`, and
+firmware includes `sw/wfec_dmd_regs.h`. The
 top-level cases in `dv/tests/cases/dmd/` are built by `dv/model/dmd_case.py`
 from the bit-exact model, which checks every LLR byte and every report field,
 and run by `dv/run_dmd_tests.py` as part of `make test`.
@@ -330,14 +331,7 @@ Demodulator:
   samples are upper bounds.
 - The report queue holds 20 reports (the dispatch queue and every burst slot)
   in seven 64-word two-port macros, of which 44 words each are unused, because
-  4,300 bits exceed the wrappers' flop limit. No top-level case queues more
-  than four reports, so the path where a report finds the queue full and keeps
-  its burst slot is not run at the top level since the queue was enlarged.
-- The demodulator has no SymbiYosys proof yet (one report per fetched
-  descriptor, report order per channel, the immediate-report bound and the
-  sample buffer's hold are held by concurrent assertions and the top-level
-  cases only), and no cover properties, so its functional coverage is empty.
-  Its line and branch figures are in `doc/coverage.rst`.
+  4,300 bits exceed the wrappers' flop limit.
 - The proof of mutant m77 (`formal/dmd_dma_wr`) holds under the AXI rule that
   no write response comes while the DMA's response queue is empty.
   `wfec_dmd_dma_wr` asserts that rule in every top-level test, which is a
@@ -347,6 +341,34 @@ Demodulator:
   and mutant m76 fails it from 10,200 cycles on (not at 9,800). The doorbell
   sits at 10,800, so a change of fetch timing by more than about 600 cycles
   needs it moved again.
+- The demodulator's proofs (`doc/dmd_formal.rst`) are unbounded for the
+  acquisition order and the LLR request ranges, and bounded for the sample
+  buffer's hold (depth 30, 8 samples a channel), the dispatch queue (depth 24)
+  and the channel slots (depth 30). The controller is proved in those two
+  parts, and the report queue and ring only by the concurrent assertions of
+  `wfec_dmd_ctrl` in the top-level cases.
+- Known failures of the demodulator proofs, kept out of `make formal` as
+  tasks that are not default and run by name:
+  - `formal/dmd_demap` task `stop_rule`: after `stop[c]` the demapper offers
+    a request of the channel that was not on offer in the cycle before the
+    stop, against Errors, abort and watchdog of the specification.
+  - `formal/dmd_demap` task `stop_head`: a request of the stopped channel
+    queued behind another channel's request is still offered after the stop,
+    so the controller can end the stopped burst before that request is taken.
+    By a reading of `wfec_dmd_ctrl_chan`, not by a run, the request is then
+    counted against whichever slot its take logic selects.
+  - `formal/dmd_ctrl_fetch` task `tag_reuse`: reports come in completion
+    order, so `RPT_TAIL` can let the fetch read a ring slot again while the
+    burst read from it earlier still waits for its channel, and two bursts in
+    flight then carry one ring index. An `ABORT` of that index and the report
+    index are then ambiguous.
+  - `formal/dmd_ctrl_chan` task `abort_armed`: an `ABORT` in the cycle of
+    `armed[c]` ends the burst as pending (status 5, detail 1) and sends no
+    stop, although by the specification `armed[c]` means that the tracker has
+    taken the burst up and runs it.
+  The default tasks assume these cases away. The assertion on ring-slot reuse
+  in `wfec_dmd_ctrl` did not fire in the top-level cases, and the other three
+  cases have no assertion in simulation.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
   overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
   inputs of the burst-level run or accepted as any outcome the specification
