@@ -154,7 +154,15 @@ module wfec_dmd_ctrl_chan
         SLOT_FREE: ;
 
         SLOT_PENDING: begin
-          if (abort_me || !i_ch_enable) begin
+          // the tracker runs a burst from its armed pulse, so an abort in that cycle stops it
+          if (i_armed && (abort_me || !i_ch_enable)) begin
+            slot_nxt[s] = fail(slot_r[s], ST_ABORT, 8'd2);
+            slot_nxt[s].state = SLOT_WRITE;
+            slot_nxt[s].ran = 1'b1;
+            slot_nxt[s].wdog = '0;
+            slot_nxt[s].settle = SETTLE_W'(SETTLE);
+            stop_nxt = 1'b1;
+          end else if (abort_me || !i_ch_enable) begin
             slot_nxt[s] = fail(slot_r[s], ST_ABORT, 8'd1);
             slot_nxt[s].state = SLOT_DONE;
           end else if (i_late) begin
@@ -327,6 +335,12 @@ module wfec_dmd_ctrl_chan
                    slot_r[take_slot].settle != '0 || i_flush);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_rpt_valid && !i_rpt_ready |=> o_rpt_valid || i_flush);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_armed && !i_flush && (!i_ch_enable || i_abort_valid &&
+                   i_abort_tag == o_pending.tag) |=> o_stop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rpt_valid && slot_r[rpt_slot].ran && o_rpt.status == ST_ABORT |->
+                   o_rpt.detail == 8'd2);
 `endif
 
 endmodule
