@@ -32,7 +32,7 @@ proof                       method and depth      sizes            time
                             at depth 4
 ``formal/dmd_ctrl_fetch``   bounded, depth 24     two channels,    159 s
                                                   ring of four
-``formal/dmd_ctrl_chan``    bounded, depth 30     one channel,     62 s
+``formal/dmd_ctrl_chan``    bounded, depth 30     one channel,     98 s
                                                   ring of four
 ==========================  ====================  ===============  ==========
 
@@ -107,7 +107,9 @@ report names a dispatched burst that has no report yet, that bursts that ran
 report in the order in which they ran, that an ``ABORT`` of the running burst
 stops it in the next cycle, that an aborted pending burst is reported within 8
 cycles, and that a slot without a burst running or armed is reported within 16
-cycles. Requests, write responses and the report handshake each complete
+cycles. An ``ABORT`` or a disable in the cycle of ``armed`` finds the burst
+running, so it is stopped in the next cycle, and an aborted burst that was
+armed is reported with detail 2. Requests, write responses and the report handshake each complete
 within three cycles, and the watchdog is off.
 
 The report queue and ring (``wfec_dmd_ctrl_rpt``) are not part of either
@@ -121,7 +123,7 @@ proof computes the checks itself.
 Known failures
 ~~~~~~~~~~~~~~
 
-Four tasks show faults and are not default tasks.
+Three tasks show faults and are not default tasks.
 
 =================================  ============================================
 task                               fault
@@ -144,14 +146,8 @@ task                               fault
                                    slot again while the burst read from it
                                    earlier still waits. Two bursts in flight
                                    then carry one ring index.
-``dmd_ctrl_chan`` ``abort_armed``  An ``ABORT`` in the cycle of ``armed[c]``
-                                   ends the burst as pending (detail 1)
-                                   without a stop, although ``armed[c]``
-                                   means that the tracker has taken the burst
-                                   up and runs it.
 =================================  ============================================
 
 The default tasks leave these cases out through assumptions: the demapper
-proof checks requests where they are formed, the fetch harness reads no ring
-slot again while it is in the unit, and the channel harness sends no
-``ABORT`` for the pending burst in the cycle of ``armed``.
+proof checks requests where they are formed, and the fetch harness reads no
+ring slot again while it is in the unit.

@@ -7,34 +7,28 @@
 # bmc: abc bmc3 to depth 30, several bursts with their write-out. Every report names a dispatched
 # burst that has no report yet, bursts that ran report in the order they ran, an abort of the
 # running burst stops it in the next cycle, an abort of the pending burst is reported within
-# 8 cycles, and a busy slot with no burst running or armed is reported within 16 cycles.
-# k-induction did not close at depth 20.
+# 8 cycles, and a busy slot with no burst running or armed is reported within 16 cycles. An ABORT
+# or a disable in the cycle of armed also stops the burst in the next cycle, and an aborted burst
+# that was armed reports detail 2. k-induction did not close at depth 20.
 #
-# abort_armed is a known failure and not a default task (see the README): an ABORT in the cycle of
-# armed ends the burst as pending without a stop.
-#
-# cover: two bursts that ran reported in order, a pending abort, a running abort with LLR bytes.
+# cover: two bursts that ran reported in order, a pending abort, a running abort with LLR bytes,
+# an abort in the cycle of armed.
 [tasks]
 bmc default main
 cover default main
-abort_armed
 
 [options]
 bmc: mode bmc
 bmc: depth 30
 cover: mode cover
 cover: depth 30
-abort_armed: mode bmc
-abort_armed: depth 8
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
-abort_armed: smtbmc yices
 
 [script]
 main: read_slang -DSYNTHESIS -DWFEC_DMD_CHANNELS=2 -DWFEC_DMD_RING_LOG2=2 wfec_dmd_pkg.sv wfec_dmd_ctrl_chan.sv wfec_dmd_ctrl_chan_fv.sv --top wfec_dmd_ctrl_chan_fv
-abort_armed: read_slang -DSYNTHESIS -DWFEC_DMD_CHANNELS=2 -DWFEC_DMD_RING_LOG2=2 -DWFEC_FV_ABORT_ARMED wfec_dmd_pkg.sv wfec_dmd_ctrl_chan.sv wfec_dmd_ctrl_chan_fv.sv --top wfec_dmd_ctrl_chan_fv
 prep -top wfec_dmd_ctrl_chan_fv
 
 [files]

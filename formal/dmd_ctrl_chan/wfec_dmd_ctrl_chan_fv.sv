@@ -102,14 +102,6 @@ module wfec_dmd_ctrl_chan_fv
   logic [AGE_W-1:0] offer_wait_r, resp_wait_r, rpt_wait_r;
   logic [2:0] outstanding_r;
 
-  // An ABORT in the cycle of armed ends the burst as pending and sends no stop, although the
-  // tracker has taken it up. The default tasks leave that cycle out, abort_armed shows it.
-`ifndef WFEC_FV_ABORT_ARMED
-  always_comb begin
-    if (i_armed && i_abort_valid) assume (i_abort_tag != pending.tag);
-  end
-`endif
-
   always_comb begin
     if (i_armed || i_late) assume (arm && quiet_r == '0);
     assume (!(i_armed && i_late));
@@ -161,17 +153,22 @@ module wfec_dmd_ctrl_chan_fv
   logic [RING-1:0] pending_abort_r;
   logic [RING-1:0][AGE_W-1:0] pending_age_r;
 
-  logic abort_run_r;
+  logic abort_run_r, abort_armed_r;
+  logic [RING-1:0] armed_tag_r;
 
   assign report = rpt_valid && i_rpt_ready;
 
+  // the tracker runs a burst from the cycle of its armed pulse
   always_ff @(posedge i_clk) begin
+    abort_armed_r <= rst_n && i_armed && !stop &&
+                     (!i_ch_enable || i_abort_valid && i_abort_tag == pending.tag);
     abort_run_r <= rst_n && i_abort_valid && run_r && !stop && i_abort_tag == run_tag_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       live_r <= '0;
+      armed_tag_r <= '0;
       ran_count_r <= '0;
       pending_abort_r <= '0;
       pending_age_r <= '0;
@@ -196,7 +193,11 @@ module wfec_dmd_ctrl_chan_fv
         pending_age_r[i_abort_tag]   <= '0;
       end
 
-      if (i_dispatch) live_r[i_tag] <= 1'b1;
+      if (i_dispatch) begin
+        live_r[i_tag] <= 1'b1;
+        armed_tag_r[i_tag] <= 1'b0;
+      end
+      if (i_armed) armed_tag_r[pending.tag] <= 1'b1;
       if (report) begin
         live_r[rpt.tag] <= 1'b0;
         pending_abort_r[rpt.tag] <= 1'b0;
@@ -211,7 +212,8 @@ module wfec_dmd_ctrl_chan_fv
 
       // an abort stops a running burst in the next cycle, and reports a pending one within the
       // report handshake's own wait
-      if (abort_run_r) assert (stop);
+      if (abort_run_r || abort_armed_r) assert (stop);
+      if (report && armed_tag_r[rpt.tag] && rpt.status == ST_ABORT) assert (rpt.detail == 8'd2);
       for (int t = 0; t < RING; t++) begin
         if (pending_abort_r[t]) assert (pending_age_r[t] < AGE_W'(2 * LATENCY + 2));
       end
@@ -235,6 +237,7 @@ module wfec_dmd_ctrl_chan_fv
       cover (report && ran_count_r == 2'd2);
       cover (report && rpt.status == ST_ABORT && rpt.detail == 8'd1);
       cover (report && rpt.status == ST_ABORT && rpt.detail == 8'd2 && rpt.llr_bytes != '0);
+      cover (abort_armed_r);
     end
   end
 
