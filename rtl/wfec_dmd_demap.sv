@@ -32,6 +32,7 @@ module wfec_dmd_demap
   localparam int unsigned BEAT_DEPTH = 4;
   localparam int unsigned BEAT_CW = $clog2(BEAT_DEPTH + 1);
   localparam int unsigned SPACE_MARGIN = 2;
+  localparam int unsigned REQ_CW = $clog2(OUT_REQS + 1);
 
   typedef struct packed {
     logic [CH_W-1:0] ch;
@@ -81,6 +82,13 @@ module wfec_dmd_demap
   logic [CH_W-1:0] turn_r, turn_nxt;
   logic inject_pend_r, inject_pend_nxt;
 
+  // queued and stale requests per channel
+  logic [REQ_CW-1:0] queued_r[CHANNELS];
+  logic [REQ_CW-1:0] queued_nxt[CHANNELS];
+  logic [REQ_CW-1:0] stale_r[CHANNELS];
+  logic [REQ_CW-1:0] stale_nxt[CHANNELS];
+  logic held_r, held_nxt;
+
   // beat reader
   logic [BEAT_W-1:0] beat_r, beat_nxt;
   logic rd_valid_r, rd_valid_nxt;
@@ -119,8 +127,14 @@ module wfec_dmd_demap
   logic beat_full;
   logic [BEAT_CW-1:0] beat_count;
   logic [BUF_W-1:0] beat_word;
-  logic [$clog2(OUT_REQS+1)-1:0] req_count;
-  logic [$clog2(OUT_REQS+1)-1:0] job_count;
+  logic [REQ_CW-1:0] req_count;
+  logic [REQ_CW-1:0] job_count;
+  logic [CHANNELS-1:0] stale_any;
+  logic head_stale;
+  logic skip;
+  logic req_pop;
+  logic job_even;
+  logic job_ahead;
 
   function automatic logic [7:0] llr_byte(input logic signed [PROD_W-1:0] p);
     logic signed [PROD_W-16:0] v;
@@ -232,9 +246,10 @@ module wfec_dmd_demap
       if (req_in.last) live_nxt[form_ch] = 1'b0;
     end
 
-    if (rd2_valid_r) rptr_nxt[rd2_ch_r] = rptr_r[rd2_ch_r] + 1'b1;
+    if (rd2_valid_r) rptr_nxt[rd2_ch_r] = rptr_nxt[rd2_ch_r] + 1'b1;
+    if (skip) rptr_nxt[job.ch] = rptr_nxt[job.ch] + SLOT_PTR_W'(job.beats);
 
-    // a stop keeps the words that offered requests cover
+    // a stop keeps the words that formed requests cover, and stale ones are released when dropped
     for (int c = 0; c < CHANNELS; c++) begin
       if (i_stop[c]) begin
         live_nxt[c] = 1'b0;
@@ -287,14 +302,41 @@ module wfec_dmd_demap
       .i_clear(1'b0),
       .i_push (form),
       .i_wdata(req_in),
-      .i_pop  (o_dmap_req_valid && i_dmap_req_ready),
+      .i_pop  (req_pop),
       .o_rdata(o_dmap_req),
       .o_empty(req_empty),
       .o_full (req_full),
       .o_count(req_count)
   );
 
-  assign o_dmap_req_valid = !req_empty;
+  // A request of a stopped channel that was not on offer in the cycle before the stop is stale.
+  // It is dropped at the head without an offer, once the beats of every accepted request have
+  // been read, and its words are released unread.
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) stale_any[c] = stale_r[c] != '0 || i_stop[c];
+    head_stale = !held_r && stale_any[o_dmap_req.ch];
+    job_even = job_count == req_count;
+    job_ahead = job_count > req_count;
+    skip = !req_empty && head_stale && job_even;
+    req_pop = (o_dmap_req_valid && i_dmap_req_ready) || skip;
+    held_nxt = o_dmap_req_valid && !i_dmap_req_ready;
+  end
+
+  assign o_dmap_req_valid = !req_empty && !head_stale;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      queued_nxt[c] = queued_r[c];
+      if (form && form_ch == CH_W'(c)) queued_nxt[c] = queued_nxt[c] + 1'b1;
+      if (req_pop && o_dmap_req.ch == CH_W'(c)) queued_nxt[c] = queued_nxt[c] - 1'b1;
+      stale_nxt[c] = stale_r[c];
+      if (skip && o_dmap_req.ch == CH_W'(c)) stale_nxt[c] = stale_r[c] - 1'b1;
+      if (i_stop[c]) begin
+        stale_nxt[c] = queued_nxt[c];
+        if (held_nxt && o_dmap_req.ch == CH_W'(c)) stale_nxt[c] = queued_nxt[c] - 1'b1;
+      end
+    end
+  end
 
   wfec_fifo #(
       .WIDTH($bits(beat_job_t)),
@@ -305,16 +347,18 @@ module wfec_dmd_demap
       .i_clear(1'b0),
       .i_push (form),
       .i_wdata(job_in),
-      .i_pop  (job_pop),
+      .i_pop  (job_pop || skip),
       .o_rdata(job),
       .o_empty(job_empty),
       .o_full (job_full),
       .o_count(job_count)
   );
 
-  // beat reads, kept within the beat queue's room for the two cycles of read latency
+  // beat reads, kept within the beat queue's room for the two cycles of read latency, and only
+  // for accepted requests or the one on offer
   always_comb begin
-    buf_re = !job_empty && (32'(beat_count) + 32'(rd_valid_r) + 32'(rd2_valid_r) < BEAT_DEPTH);
+    buf_re = !job_empty && (job_ahead || (job_even && o_dmap_req_valid)) &&
+        (32'(beat_count) + 32'(rd_valid_r) + 32'(rd2_valid_r) < BEAT_DEPTH);
     buf_raddr = {job.ch, job.slot + OUT_SLOT_W'(beat_r)};
     job_pop = buf_re && (beat_r == job.beats - 1'b1);
     beat_nxt = buf_re ? (job_pop ? '0 : beat_r + 1'b1) : beat_r;
@@ -353,7 +397,10 @@ module wfec_dmd_demap
         wptr_r[c] <= '0;
         covered_ptr_r[c] <= '0;
         rptr_r[c] <= '0;
+        queued_r[c] <= '0;
+        stale_r[c] <= '0;
       end
+      held_r <= 1'b0;
       word_err_r <= '0;
       live_r <= '0;
       turn_r <= '0;
@@ -370,6 +417,9 @@ module wfec_dmd_demap
       wptr_r <= wptr_nxt;
       covered_ptr_r <= covered_ptr_nxt;
       rptr_r <= rptr_nxt;
+      queued_r <= queued_nxt;
+      stale_r <= stale_nxt;
+      held_r <= held_nxt;
       word_err_r <= word_err_nxt;
       live_r <= live_nxt;
       turn_r <= turn_nxt;
@@ -407,6 +457,7 @@ module wfec_dmd_demap
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       form |-> 32'(req_count) < OUT_REQS && 32'(job_count) < OUT_REQS);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> !beat_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip |-> beat_r == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dmap_req_valid && !i_dmap_req_ready |=> o_dmap_req_valid && $stable(
       o_dmap_req
@@ -420,6 +471,30 @@ module wfec_dmd_demap
         32'(SLOT_PTR_W'(wptr_r[c] - rptr_r[c])) <= OUT_WORDS);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         buf_we && d3_ch_r == CH_W'(c) |-> 32'(SLOT_PTR_W'(wptr_r[c] - rptr_r[c])) < OUT_WORDS);
+  end
+
+  // From a stop until the channel forms its next request, a request of the channel is offered
+  // only if it was on offer and not accepted in the cycle before.
+  logic [CHANNELS-1:0] quiet_r;
+  logic offer_kept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_r <= '0;
+      offer_kept_r <= 1'b0;
+    end else begin
+      offer_kept_r <= o_dmap_req_valid && !i_dmap_req_ready;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (i_stop[c]) quiet_r[c] <= 1'b1;
+        else if (form && form_ch == CH_W'(c)) quiet_r[c] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_stop
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_dmap_req_valid && o_dmap_req.ch == CH_W'(c) && (i_stop[c] || quiet_r[c]) |->
+        offer_kept_r);
   end
 
   // a request lies in its burst's output range, within 16 beats and one 4 KB page, and the last
