@@ -7,37 +7,26 @@
 # prove: k-induction with smtbmc, closed at depth 4, so the result holds without a bound. Every
 # request the demapper forms lies inside its burst's range out_addr to out_addr + 8 * ceil(N / 4),
 # has 1 to 16 beats, stays in one 4 KB page, carries last exactly when it ends the range, and
-# carries the padding 8 * ceil(N / 4) - 2 * N on the last request and 0 on the others.
-#
-# stop_rule and stop_head are known failures and are not default tasks (see the README). After a
-# stop the demapper still offers a request of the channel that was not on offer in the cycle
-# before the stop (stop_rule), including one queued behind another channel's request (stop_head).
+# carries the padding 8 * ceil(N / 4) - 2 * N on the last request and 0 on the others. From the
+# cycle of stop[c] until the next burst is armed, a request of the channel is offered only if it
+# was on offer and not accepted in the cycle before, including one queued behind another
+# channel's request.
 [tasks]
 prove default main
 cover default main
-stop_rule
-stop_head
 
 [options]
 prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 30
-stop_rule: mode bmc
-stop_rule: depth 12
-stop_head: mode bmc
-stop_head: depth 12
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
-stop_rule: smtbmc yices
-stop_head: smtbmc yices
 
 [script]
 main: read_slang -DSYNTHESIS -DWFEC_DMD_CHANNELS=2 wfec_dmd_pkg.sv wfec_ram_tile.sv wfec_ram_2p.sv wfec_fifo.sv wfec_dmd_demap.sv wfec_dmd_demap_fv.sv --top wfec_dmd_demap_fv
-stop_rule: read_slang -DSYNTHESIS -DWFEC_DMD_CHANNELS=2 -DWFEC_FV_STOP_RULE wfec_dmd_pkg.sv wfec_ram_tile.sv wfec_ram_2p.sv wfec_fifo.sv wfec_dmd_demap.sv wfec_dmd_demap_fv.sv --top wfec_dmd_demap_fv
-stop_head: read_slang -DSYNTHESIS -DWFEC_DMD_CHANNELS=2 -DWFEC_FV_STOP_HEAD wfec_dmd_pkg.sv wfec_ram_tile.sv wfec_ram_2p.sv wfec_fifo.sv wfec_dmd_demap.sv wfec_dmd_demap_fv.sv --top wfec_dmd_demap_fv
 prep -top wfec_dmd_demap_fv
 flatten
 cutpoint c:u_demap.u_buffer.*

@@ -16,6 +16,8 @@ module wfec_dmd_demap_fv
 );
 
   localparam int unsigned ADDR_X = AXI_AW + 1;
+  localparam int unsigned QUEUE_PW = $clog2(OUT_REQS);
+  localparam int unsigned QUEUE_CW = $clog2(OUT_REQS + 1);
 
   typedef enum logic [1:0] {
     PHASE_IDLE,
@@ -217,20 +219,48 @@ module wfec_dmd_demap_fv
     end
   end
 
-  // After a stop, only the request already on offer in the cycle before, as the specification
-  // states. The weaker form allows the one on offer in the cycle of the stop.
-`ifdef WFEC_FV_STOP_RULE
+  // After a stop, only the request that was on offer and not accepted in the cycle before, as
+  // the specification states, until it is accepted.
   always_ff @(posedge i_clk) begin
-    if (rst_n && req_valid && (i_stop[req.ch] || phase_r[req.ch] == PHASE_STOPPED)) begin
-      assert (i_stop[req.ch] ? offer_kept_r[req.ch] : allowed_r[req.ch]);
+    if (rst_n && req_valid && i_stop[req.ch]) assert (offer_kept_r[req.ch]);
+    if (rst_n && req_valid && phase_r[req.ch] == PHASE_STOPPED) begin
+      assert (allowed_r[req.ch]);
+      assert (head_r[req.ch]);
     end
   end
-`endif
-`ifdef WFEC_FV_STOP_HEAD
-  always_ff @(posedge i_clk) begin
-    if (rst_n && req_valid && phase_r[req.ch] == PHASE_STOPPED) assert (head_r[req.ch]);
+
+  // invariants of the request queue that make the induction step hold
+  logic [CHANNELS-1:0][QUEUE_CW-1:0] in_queue;
+  logic [CHANNELS-1:0] held_ch;
+
+  always_comb begin
+    in_queue = '0;
+    for (int k = 0; k < OUT_REQS; k++) begin
+      dmd_wr_req_t entry;
+      entry = u_demap.u_requests.store_r[QUEUE_PW'(u_demap.u_requests.rd_ptr_r+QUEUE_PW'(k))];
+      if (k < 32'(u_demap.u_requests.count_r)) in_queue[entry.ch] = in_queue[entry.ch] + 1'b1;
+    end
+    for (int c = 0; c < CHANNELS; c++) held_ch[c] = u_demap.held_r && req.ch == CH_W'(c);
   end
-`endif
+
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      if (u_demap.held_r) assert (!u_demap.req_empty);
+      assert (32'(u_demap.u_requests.count_r) <= OUT_REQS);
+      assert (u_demap.u_requests.wr_ptr_r ==
+              QUEUE_PW'(u_demap.u_requests.rd_ptr_r + u_demap.u_requests.count_r));
+      for (int c = 0; c < CHANNELS; c++) begin
+        assert (u_demap.queued_r[c] == in_queue[c]);
+        assert (32'(u_demap.stale_r[c]) + 32'(held_ch[c]) <= 32'(u_demap.queued_r[c]));
+        assert (offer_kept_r[c] == held_ch[c]);
+        if (phase_r[c] == PHASE_STOPPED) begin
+          assert (u_demap.stale_r[c] == u_demap.queued_r[c] - QUEUE_CW'(held_ch[c]));
+          assert (allowed_r[c] == held_ch[c]);
+          assert (head_r[c] == allowed_r[c]);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
