@@ -15,8 +15,7 @@ invariants that only help the induction of the demapper proof.
 
 ``make formal`` runs the default tasks of every ``.sby`` file and requires
 ``DONE (PASS`` from each. The tasks that show a known fault are not default
-tasks and are run by name, for example
-``sby -f formal/dmd_demap/wfec_dmd_demap.sby stop_head``.
+tasks and are run by name (``sby -f`` with the file and the task).
 
 Proofs
 ------
@@ -28,7 +27,7 @@ proof                       method and depth      sizes            time
                             at depth 3
 ``formal/dmd_sbuf``         bounded, depth 30     two channels,    213 s
                                                   8 samples
-``formal/dmd_demap``        k-induction, closed   two channels     9 s
+``formal/dmd_demap``        k-induction, closed   two channels     32 s
                             at depth 4
 ``formal/dmd_ctrl_fetch``   bounded, depth 24     two channels,    159 s
                                                   ring of four
@@ -82,6 +81,16 @@ Symbol values and gains are zero and the output buffer is a cut point, because
 no request depends on them. The requests are checked where the demapper forms
 them, and the request queue in front of the port is taken as correct.
 
+The same proof covers the stop rule. From the cycle of ``stop[c]`` until the
+harness arms the channel's next burst, a request of the channel is on offer
+only if it was on offer and not accepted in the cycle before. This includes a
+request formed in the cycle of the cause and one queued behind another
+channel's request. The induction holds through invariants that count each
+channel's requests in the queue and its stale ones, and relate the request
+kept over the stop to the harness's record of offers. The concurrent assertion
+in ``wfec_dmd_demap`` checks the rule from the stop until the channel forms
+its next request, because the demapper does not see the next burst armed.
+
 Report paths
 ~~~~~~~~~~~~
 
@@ -121,24 +130,11 @@ proof computes the checks itself.
 Known failures
 ~~~~~~~~~~~~~~
 
-Four tasks show faults and are not default tasks.
+Two tasks show faults and are not default tasks.
 
 =================================  ============================================
 task                               fault
 =================================  ============================================
-``dmd_demap`` ``stop_rule``        After ``stop[c]`` the demapper offers a
-                                   request of the channel that was not on
-                                   offer in the cycle before the stop. A
-                                   request formed in the cycle of the cause is
-                                   offered from the cycle of the stop.
-``dmd_demap`` ``stop_head``        A request of the stopped channel queued
-                                   behind another channel's request is offered
-                                   after the stop. If it waits two cycles the
-                                   controller has ended the stopped burst
-                                   without it, and by a reading of the RTL
-                                   the request is counted against whichever
-                                   slot the controller's take logic then
-                                   selects.
 ``dmd_ctrl_fetch`` ``tag_reuse``   Reports come in completion order, so
                                    ``RPT_TAIL`` can let the fetch read a ring
                                    slot again while the burst read from it
@@ -151,7 +147,6 @@ task                               fault
                                    up and runs it.
 =================================  ============================================
 
-The default tasks leave these cases out through assumptions: the demapper
-proof checks requests where they are formed, the fetch harness reads no ring
-slot again while it is in the unit, and the channel harness sends no
-``ABORT`` for the pending burst in the cycle of ``armed``.
+The default tasks leave these cases out through assumptions: the fetch harness
+reads no ring slot again while it is in the unit, and the channel harness
+sends no ``ABORT`` for the pending burst in the cycle of ``armed``.

@@ -1617,19 +1617,23 @@ field          value
 
 A request is offered on ``dmap_req`` once all of its words are in the output
 buffer. Its beats follow on ``dmap_beat`` in address order, and the beats of
-one request are all sent before those of the next. Beats can be offered before
-their request has been accepted, so the DMA takes them in request order. Requests of one channel are
-offered in address order. The order among requests of different channels is
-not specified.
+one request are all sent before those of the next. Beats can be offered once
+their request is on offer, before it has been accepted, so the DMA takes them
+in request order. Requests of one channel are offered in address order. The
+order among requests of different channels is not specified.
 
 The output buffer holds 32 words per channel (``GRP_OUT``), two requests of 16
 beats. A word stays in it until its beat has been read. ``demap_space`` is low
 while any channel holds more than 30 words, so a stalled channel holds back
 all channels. An armed injection is taken by the next word written.
 
-``stop[ch]`` discards the channel's partial word and every completed word that
-no offered request covers. Requests already offered are sent in full with their
-beats, so writes already requested drain and nothing new is requested.
+``stop[ch]`` discards the channel's partial word and every formed request of
+the channel that the DMA has not accepted, except the one on offer in the cycle
+before the stop (Errors, abort and watchdog). A discarded request is never
+offered and none of its beats is sent. Its words are freed, as are the
+completed words that no formed request covers. Accepted requests and the request kept are
+sent in full with their beats, so writes already requested drain and nothing
+new is requested.
 
 Burst flow and report order
 ---------------------------

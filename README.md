@@ -342,21 +342,13 @@ Demodulator:
   sits at 10,800, so a change of fetch timing by more than about 600 cycles
   needs it moved again.
 - The demodulator's proofs (`doc/dmd_formal.rst`) are unbounded for the
-  acquisition order and the LLR request ranges, and bounded for the sample
-  buffer's hold (depth 30, 8 samples a channel), the dispatch queue (depth 24)
-  and the channel slots (depth 30). The controller is proved in those two
-  parts, and the report queue and ring only by the concurrent assertions of
-  `wfec_dmd_ctrl` in the top-level cases.
+  acquisition order, the LLR request ranges and the demapper's requests after
+  a stop, and bounded for the sample buffer's hold (depth 30, 8 samples a
+  channel), the dispatch queue (depth 24) and the channel slots (depth 30).
+  The controller is proved in those two parts, and the report queue and ring
+  only by the concurrent assertions of `wfec_dmd_ctrl` in the top-level cases.
 - Known failures of the demodulator proofs, kept out of `make formal` as
   tasks that are not default and run by name:
-  - `formal/dmd_demap` task `stop_rule`: after `stop[c]` the demapper offers
-    a request of the channel that was not on offer in the cycle before the
-    stop, against Errors, abort and watchdog of the specification.
-  - `formal/dmd_demap` task `stop_head`: a request of the stopped channel
-    queued behind another channel's request is still offered after the stop,
-    so the controller can end the stopped burst before that request is taken.
-    By a reading of `wfec_dmd_ctrl_chan`, not by a run, the request is then
-    counted against whichever slot its take logic selects.
   - `formal/dmd_ctrl_fetch` task `tag_reuse`: reports come in completion
     order, so `RPT_TAIL` can let the fetch read a ring slot again while the
     burst read from it earlier still waits for its channel, and two bursts in
@@ -367,8 +359,8 @@ Demodulator:
     stop, although by the specification `armed[c]` means that the tracker has
     taken the burst up and runs it.
   The default tasks assume these cases away. The assertion on ring-slot reuse
-  in `wfec_dmd_ctrl` did not fire in the top-level cases, and the other three
-  cases have no assertion in simulation.
+  in `wfec_dmd_ctrl` did not fire in the top-level cases, and the other case
+  has no assertion in simulation.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
   overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
   inputs of the burst-level run or accepted as any outcome the specification
