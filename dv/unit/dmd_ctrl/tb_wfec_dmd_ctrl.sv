@@ -7,7 +7,7 @@ module tb_wfec_dmd_ctrl;
   localparam int R = 64;
   localparam int W = 4;
   localparam int UW_LEN = 64;
-  localparam int TAGS = 21;
+  localparam int TAGS = 29;
   localparam int RD_LATENCY = 8;
   localparam int WR_LATENCY = 5;
   localparam int RPT_LATENCY = 3;
@@ -31,6 +31,11 @@ module tb_wfec_dmd_ctrl;
   localparam int TAG_N = 11;
   localparam int TAG_J = 12;
   localparam int TAG_CHECKS = 13;
+  localparam int TAG_DIRECTED = 21;
+  localparam int TAG_BEFORE = 21;
+  localparam int TAG_SAME = 23;
+  localparam int TAG_AFTER = 25;
+  localparam int TAG_DISABLE = 27;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -363,19 +368,63 @@ module tb_wfec_dmd_ctrl;
     expect_eq($sformatf("burst %0d data symbols", tag), burst.ndata, desc_of[tag][2][13:0]);
   endtask
 
+  // a timed take-up follows the tracker's own timing: armed[c] comes in the cycle after the
+  // one in which arm[c] was high with a full slot, whatever arm[c] does in the cycle of the pulse
+  int take_cycle[CHANNELS];
+  int slot_tag[CHANNELS];
+  int ready_tag[CHANNELS];
+  int armed_cycle[CHANNELS];
+  int tracker_tag[CHANNELS];
+  int first_stop[CHANNELS];
+
   always @(negedge clk) begin
     armed = '0;
     for (int c = 0; c < CHANNELS; c++) begin
+      if (rst_n && take_cycle[c] == cycle && ready_tag[c] >= 0) begin
+        armed[c] = 1'b1;
+        armed_count[c]++;
+        armed_cycle[c] = cycle;
+        tracker_tag[c] = ready_tag[c];
+        take_cycle[c]  = -1;
+      end
+
       if (rst_n && arm[c] && burst.ch == CH_W'(c) && burst.tag < TAGS) begin
         if (presented[burst.tag] == 0) check_placement(int'(burst.tag));
         presented[burst.tag]++;
         if (arm_tag[c] == int'(burst.tag)) begin
           armed[c] = 1'b1;
           armed_count[c]++;
+          armed_cycle[c] = cycle;
+          tracker_tag[c] = int'(burst.tag);
           arm_tag[c] = -1;
         end
       end
+
+      // pending slot
+      if (!rst_n || !arm[c]) slot_tag[c] = -1;
+      else if (burst.ch == CH_W'(c)) slot_tag[c] = int'(burst.tag);
+      ready_tag[c] = (arm[c] && !stop[c] && tracker_tag[c] < 0) ? slot_tag[c] : -1;
+
+      // a stop in the cycle of armed applies to the new burst
+      if (rst_n && stop[c]) begin
+        if (first_stop[c] < 0) first_stop[c] = cycle;
+        tracker_tag[c] = -1;
+      end
     end
+  end
+
+  // requests taken by the dma, each belonging to the burst that the tracker runs
+  int taken_after_report[TAGS];
+  int write_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && llr_take) begin
+      int tag;
+      tag = tracker_tag[llr_take_ch];
+      if (tag >= 0 && tag < TAGS && rpt_count[tag] != 0) taken_after_report[tag]++;
+      if (llr_take_last) tracker_tag[llr_take_ch] = -1;
+    end
+    if (rst_n && psel && penable && pready && pwrite) write_cycle = cycle;
   end
 
   // llr stand-in for the demapper and the dma: requests of one channel, offered and taken
@@ -445,6 +494,111 @@ module tb_wfec_dmd_ctrl;
 
   logic [7:1][31:0] none = '0;
 
+  // a burst of channel 5 that runs to its end with status 0
+  task automatic normal_burst(input int tag);
+    dmd_acq_result_t result;
+    logic [7:1][31:0] want;
+    int count;
+    desc_of[tag] = descriptor(5, W, 2, 0, 0, now[31:0] + 32'd40000, 64,
+                              32'h0012_0000 + 32'(tag - TAG_DIRECTED) * 32'h1000);
+    place(tag, desc_of[tag]);
+    count = armed_count[5];
+    trk_rate[5] = '0;
+    arm_tag[5] = tag;
+    write_reg(12'h020, 32'(tag + 1));
+    wait_armed(5, count + 1);
+
+    result = '0;
+    result.found = 1'b1;
+    result.offset = 16'sh0011;
+    result.freq = -16'sd40;
+    result.phase = 16'sh0123;
+    result.amp = 16'h0800;
+    result.esn0 = 16'h0150;
+    result.gain = 16'(16'h0300 + tag);
+    result.metric = 32'h0000_7000;
+    result.thr_prod = 32'h0000_6000;
+    acquire(5, result);
+    trk_rate[5] = 16'hFFE0;
+    offer(5, 8, 0, 1'b0, 0);
+    offer(5, 8, 0, 1'b1, 1);
+    repeat (WR_LATENCY) @(negedge clk);
+    respond(5, 8, 0, 1'b0, 1'b0);
+    respond(5, 8, 0, 1'b1, 1'b0);
+    wait_report(tag);
+    want = '0;
+    want[1] = result.metric;
+    want[2] = result.thr_prod;
+    want[3] = {result.freq, result.offset};
+    want[4] = {result.amp, result.phase};
+    want[5] = {16'hFFE0, result.esn0};
+    want[6] = 32'd128;
+    want[7] = 32'(result.gain);
+    check_report(tag, 5, 0, 0, want);
+  endtask
+
+  // an ABORT, or a fall of channel 5's enable, offset cycles after the cycle of armed[5] for the
+  // channel's pending burst. Two cycles before, the tracker sees arm[5] low in time and never
+  // takes the burst up.
+  task automatic race_armed(input int tag, input int offset, input logic by_disable);
+    int limit;
+    int cause;
+    int fall;
+    dmd_acq_result_t result;
+    desc_of[tag] = descriptor(5, W, 2, 0, 0, now[31:0] + 32'd40000, 64,
+                              32'h0012_0000 + 32'(tag - TAG_DIRECTED) * 32'h1000);
+    place(tag, desc_of[tag]);
+    write_reg(12'h020, 32'(tag + 1));
+    limit = cycle + TIMEOUT;
+    while (slot_tag[5] != tag && cycle < limit) @(negedge clk);
+    if (slot_tag[5] != tag) fail($sformatf("burst %0d never pending", tag));
+    repeat (4) @(negedge clk);
+
+    // the write's access phase is two cycles on, and the enable bit falls in the cycle after it
+    first_stop[5] = -1;
+    cause = by_disable ? cycle + 3 : cycle + 2;
+    take_cycle[5] = cause - offset;
+    if (by_disable) write_reg(12'h058, 32'h00);
+    else abort(tag);
+    expect_eq($sformatf("burst %0d write cycle", tag), write_cycle, by_disable ? cause - 1 : cause);
+    fall = -1;
+    repeat (4) begin
+      @(negedge clk);
+      if (fall < 0 && !ch_enable[5]) fall = cycle;
+    end
+    if (by_disable) expect_eq($sformatf("burst %0d enable fall", tag), fall, cause);
+    if (offset < -1) begin
+      expect_eq($sformatf("burst %0d taken up after its abort", tag), take_cycle[5],
+                cause - offset);
+    end else if (take_cycle[5] >= 0) begin
+      fail($sformatf("burst %0d not taken up by the tracker", tag));
+    end else begin
+      expect_eq($sformatf("burst %0d cause after armed", tag), cause - armed_cycle[5], offset);
+    end
+    take_cycle[5] = -1;
+
+    wait_report(tag);
+    check_report(tag, 5, 5, offset < 0 ? 1 : 2, none);
+    if (offset >= 0)
+      expect_eq($sformatf("stop after the abort of %0d", tag), first_stop[5] - cause, 1);
+
+    // a burst that the tracker still runs goes on to its acquisition and its llrs
+    repeat (20) @(negedge clk);
+    if (tracker_tag[5] == tag) begin
+      result = '0;
+      result.found = 1'b1;
+      result.gain = 16'h0100;
+      result.metric = 32'h0000_7000;
+      result.thr_prod = 32'h0000_6000;
+      acquire(5, result);
+      offer(5, 8, 0, 1'b1, 0);
+      repeat (WR_LATENCY) @(negedge clk);
+      respond(5, 8, 0, 1'b1, 1'b0);
+      repeat (20) @(negedge clk);
+    end
+    expect_eq($sformatf("requests of %0d taken after its report", tag), taken_after_report[tag], 0);
+  endtask
+
   initial begin
     logic [31:0] rdata;
     logic [31:0] e_start;
@@ -453,7 +607,15 @@ module tb_wfec_dmd_ctrl;
     int stop_cycle;
     int cause_cycle;
 
-    for (int c = 0; c < CHANNELS; c++) arm_tag[c] = -1;
+    for (int c = 0; c < CHANNELS; c++) begin
+      arm_tag[c] = -1;
+      take_cycle[c] = -1;
+      slot_tag[c] = -1;
+      ready_tag[c] = -1;
+      armed_cycle[c] = -1;
+      tracker_tag[c] = -1;
+      first_stop[c] = -1;
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     smp_valid = 1'b1;
@@ -688,7 +850,7 @@ module tb_wfec_dmd_ctrl;
     // later ones keep their dispatch queue entries
     write_reg(12'h058, 32'h20);
     rpt_hold = 1'b1;
-    write_reg(12'h020, TAGS);
+    write_reg(12'h020, TAG_DIRECTED);
     repeat (400) @(negedge clk);
     rpt_hold = 1'b0;
     for (int k = 0; k < 8; k++) begin
@@ -703,7 +865,28 @@ module tb_wfec_dmd_ctrl;
     read_reg(12'h068, rdata);
     expect_eq("MISSED_COUNT", rdata, 1);
     read_reg(12'h02C, rdata);
-    expect_eq("RPT_TAIL", rdata, TAGS);
+    expect_eq("RPT_TAIL", rdata, TAG_DIRECTED);
+
+    // channel 5 restarts so that its enable time is known again
+    write_reg(12'h058, 32'h00);
+    write_reg(12'h058, 32'h20);
+    enable_time = now;
+
+    // abort or disable timed against armed, each followed by a burst that runs normally. The
+    // plusargs select the abort and the fall of the enable one cycle earlier, which fail.
+    race_armed(TAG_BEFORE, $test$plusargs("armed_before") ? -1 : -2, 1'b0);
+    normal_burst(TAG_BEFORE + 1);
+    race_armed(TAG_SAME, 0, 1'b0);
+    normal_burst(TAG_SAME + 1);
+    race_armed(TAG_AFTER, 1, 1'b0);
+    normal_burst(TAG_AFTER + 1);
+    race_armed(TAG_DISABLE, $test$plusargs("disable_armed") ? 0 : 1, 1'b1);
+    write_reg(12'h058, 32'h20);
+    enable_time = now;
+    normal_burst(TAG_DISABLE + 1);
+    repeat (RPT_LATENCY + 1) @(negedge clk);
+    read_reg(12'h02C, rdata);
+    expect_eq("RPT_TAIL after the timed aborts", rdata, TAGS);
 
     // the failed and aborted ones reported ahead of the running A
     for (int k = 0; k < TAGS; k++) expect_eq($sformatf("reports of %0d", k), rpt_count[k], 1);
