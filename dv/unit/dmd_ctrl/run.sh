@@ -23,3 +23,18 @@ verilator --binary --timing --assert -j 2 -Wno-fatal "${flags[@]}" --top-module 
 
 "${build}/obj/Vtb_wfec_dmd_ctrl" "${plusargs[@]}" | tee "${build}/run.log"
 grep -q "dmd_ctrl unit test PASSED" "${build}/run.log"
+
+# each listed case runs alone and may fail without failing the test. Under coverage they are
+# left out, because their runs would replace the main run's data file.
+known="${root}/dv/unit/dmd_ctrl/known_failures.txt"
+while read -r name reason; do
+  [ -n "${name}" ] && [ "${name:0:1}" != "#" ] || continue
+  if [ -n "${WFEC_COVERAGE:-}" ]; then
+    echo "KNOWN FAIL ${name}: not run under coverage (${reason})"
+  elif "${build}/obj/Vtb_wfec_dmd_ctrl" "+${name}" >"${build}/${name}.log" 2>&1 &&
+    grep -q "dmd_ctrl unit test PASSED" "${build}/${name}.log"; then
+    echo "PASS ${name}: listed as a known failure and now passes"
+  else
+    echo "KNOWN FAIL ${name}: $(grep -m 1 -E "ERROR|%Error|FAILED" "${build}/${name}.log") (${reason})"
+  fi
+done <"${known}"
