@@ -87,6 +87,8 @@ module wfec_dmd_ctrl
   logic [PTR_W-1:0] desc_head;
   logic [PTR_W-1:0] rpt_head;
   logic [PTR_W-1:0] rpt_tail;
+  logic rpt_done;
+  logic [TAG_W-1:0] rpt_done_tag;
   logic ring_restart;
   logic [WDOG_W-1:0] wdog_limit;
   logic abort_valid;
@@ -138,6 +140,10 @@ module wfec_dmd_ctrl
     o_burst = pending[present_r];
     o_burst.ch = present_r;
   end
+
+  // the report write holds its data until the response, which advances RPT_TAIL
+  assign rpt_done = i_rpt_resp_valid && !i_rpt_resp_err;
+  assign rpt_done_tag = TAG_W'(o_rpt_wr_data[0][7:0]);
 
   assign busy = fetch_busy || chan_busy != '0 || rpt_busy || draining;
   assign abort_hit = fetch_abort_hit || chan_abort_hit != '0;
@@ -220,6 +226,8 @@ module wfec_dmd_ctrl
       .i_ring_log2    (ring_log2),
       .i_desc_tail    (desc_tail),
       .i_rpt_tail     (rpt_tail),
+      .i_rpt_done     (rpt_done),
+      .i_rpt_done_tag (rpt_done_tag),
       .o_desc_head    (desc_head),
       .o_fetch_pending(fetch_pending),
       .o_busy         (fetch_busy),
@@ -347,6 +355,7 @@ module wfec_dmd_ctrl
   logic [TAG_W-1:0] fetch_tag, push_tag, write_tag, arrive_tag;
   logic push;
   logic [TAGS-1:0] fetched_r, queued_r, arrived_r, dispatched_r, abort_wait_r, early_r;
+  logic [TAGS-1:0] writing_r;
   logic [TAGS-1:0][7:0] early_age_r;
   logic [PREFETCH-1:0][TAG_W-1:0] arrive_order_r;
   logic [TAGS-1:0][PTR_W-1:0] fetch_seq_r;
@@ -375,6 +384,7 @@ module wfec_dmd_ctrl
     if (!i_rst_n || flush || ring_restart) begin
       fetched_r <= '0;
       queued_r <= '0;
+      writing_r <= '0;
       arrived_r <= '0;
       dispatched_r <= '0;
       abort_wait_r <= '0;
@@ -448,12 +458,17 @@ module wfec_dmd_ctrl
       if (o_rpt_wr_valid && i_rpt_wr_ready) begin
         fetched_r[write_tag] <= 1'b0;
         queued_r[write_tag]  <= 1'b0;
+        writing_r[write_tag] <= 1'b1;
       end
+      if (i_rpt_resp_valid) writing_r <= '0;
     end
   end
 
+  // a ring slot is not read again while the burst read from it has no report written
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_desc_rd_valid && i_desc_rd_ready && !halted |-> !fetched_r[fetch_tag]);
+                   o_desc_rd_valid && i_desc_rd_ready && !halted |->
+                   !fetched_r[fetch_tag] && !writing_r[fetch_tag]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rpt_done |-> writing_r[rpt_done_tag]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    push |-> fetched_r[push_tag] && !queued_r[push_tag]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,6 +13,8 @@ module wfec_dmd_ctrl_fetch
     input  logic [       3:0] i_ring_log2,
     input  logic [ PTR_W-1:0] i_desc_tail,
     input  logic [ PTR_W-1:0] i_rpt_tail,
+    input  logic              i_rpt_done,
+    input  logic [ TAG_W-1:0] i_rpt_done_tag,
     output logic [ PTR_W-1:0] o_desc_head,
     output logic              o_fetch_pending,
     output logic              o_busy,
@@ -55,6 +57,7 @@ module wfec_dmd_ctrl_fetch
   localparam int unsigned QCW = $clog2(PREFETCH + 1);
   localparam int unsigned BEAT_W = $clog2(DESC_BYTES / AXI_SW);
   localparam int unsigned DESC_LSB = $clog2(DESC_BYTES);
+  localparam int unsigned RING = 1 << RING_MAX_LOG2;
 
   typedef enum logic [2:0] {
     HEAD_IDLE,
@@ -84,6 +87,7 @@ module wfec_dmd_ctrl_fetch
   logic [QCW-1:0] discard_r, discard_nxt;
   logic [QCW-1:0] reads_r, reads_nxt;
   logic [PTR_W-1:0] desc_head_r, desc_head_nxt;
+  logic [RING-1:0] slot_busy_r, slot_busy_nxt;
   logic rd_valid_r, rd_valid_nxt;
   logic [AXI_AW-1:0] rd_addr_r, rd_addr_nxt;
   head_state_e head_state_r, head_state_nxt;
@@ -96,6 +100,7 @@ module wfec_dmd_ctrl_fetch
   logic [PTR_W-1:0] index_mask;
   logic [PTR_W-1:0] in_flight;
   logic [PTR_W:0] ring_entries;
+  logic [TAG_W-1:0] head_index;
   logic fetch_go;
   logic rd_take;
   logic beat_keep;
@@ -140,9 +145,14 @@ module wfec_dmd_ctrl_fetch
   assign index_mask = ptr_mask >> 1;
   assign ring_entries = (PTR_W + 1)'(1) << i_ring_log2;
   assign in_flight = (desc_head_r - i_rpt_tail) & ptr_mask;
+  assign head_index = TAG_W'(desc_head_r & index_mask);
+
+  // Reports come in completion order, so RPT_TAIL can pass a younger burst while an older one
+  // still runs. A slot whose burst has no report written yet is not read again, to keep ring
+  // indices unique among the bursts in flight.
   assign fetch_go = i_enable && !i_halted && !i_flush && !rd_valid_r &&
                     desc_head_r != i_desc_tail && 32'(count_r) < PREFETCH &&
-                    (PTR_W + 1)'(in_flight) < ring_entries;
+                    (PTR_W + 1)'(in_flight) < ring_entries && !slot_busy_r[head_index];
   assign rd_take = rd_valid_r && i_rd_ready;
   assign beat_keep = i_beat_valid && discard_r == '0;
 
@@ -269,6 +279,7 @@ module wfec_dmd_ctrl_fetch
     discard_nxt = discard_r;
     reads_nxt = reads_r;
     desc_head_nxt = desc_head_r;
+    slot_busy_nxt = slot_busy_r;
     rd_valid_nxt = rd_valid_r;
     rd_addr_nxt = rd_addr_r;
     head_state_nxt = head_state_r;
@@ -282,6 +293,9 @@ module wfec_dmd_ctrl_fetch
     head_pop = 1'b0;
     abort_slot = '0;
 
+    // ring slots in flight
+    if (i_rpt_done) slot_busy_nxt[i_rpt_done_tag] = 1'b0;
+
     // read request, the entry is reserved at once
     if (fetch_go) begin
       rd_valid_nxt = 1'b1;
@@ -294,8 +308,9 @@ module wfec_dmd_ctrl_fetch
       if (i_halted) begin
         discard_nxt = discard_nxt + QCW'(1);
       end else begin
+        slot_busy_nxt[head_index] = 1'b1;
         entry_nxt[tail_ptr_r] = '0;
-        entry_nxt[tail_ptr_r].tag = TAG_W'(desc_head_r & index_mask);
+        entry_nxt[tail_ptr_r].tag = head_index;
         tail_ptr_nxt = bump(tail_ptr_r);
         count_nxt = count_nxt + QCW'(1);
       end
@@ -443,8 +458,12 @@ module wfec_dmd_ctrl_fetch
       discard_nxt = reads_nxt;
       head_state_nxt = HEAD_IDLE;
       rpt_valid_nxt = 1'b0;
+      slot_busy_nxt = '0;
     end
-    if (i_ring_restart) desc_head_nxt = '0;
+    if (i_ring_restart) begin
+      desc_head_nxt = '0;
+      slot_busy_nxt = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -458,6 +477,7 @@ module wfec_dmd_ctrl_fetch
       discard_r <= '0;
       reads_r <= '0;
       desc_head_r <= '0;
+      slot_busy_r <= '0;
       rd_valid_r <= 1'b0;
       rd_addr_r <= '0;
       head_state_r <= HEAD_IDLE;
@@ -475,6 +495,7 @@ module wfec_dmd_ctrl_fetch
       discard_r <= discard_nxt;
       reads_r <= reads_nxt;
       desc_head_r <= desc_head_nxt;
+      slot_busy_r <= slot_busy_nxt;
       rd_valid_r <= rd_valid_nxt;
       rd_addr_r <= rd_addr_nxt;
       head_state_r <= head_state_nxt;
