@@ -30,7 +30,7 @@ proof                       method and depth      sizes            time
                                                   8 samples
 ``formal/dmd_demap``        k-induction, closed   two channels     9 s
                             at depth 4
-``formal/dmd_ctrl_fetch``   bounded, depth 24     two channels,    159 s
+``formal/dmd_ctrl_fetch``   bounded, depth 24     two channels,    149 s
                                                   ring of four
 ``formal/dmd_ctrl_chan``    bounded, depth 30     one channel,     62 s
                                                   ring of four
@@ -88,19 +88,22 @@ Report paths
 The controller is proved in two parts, because a harness around the whole of
 ``wfec_dmd_ctrl`` reached only depth 23 in five minutes.
 
-``formal/dmd_ctrl_fetch`` proves that every fetched descriptor leaves the
-dispatch queue once, by a report of its own or by a dispatch to its channel,
-that dispatches keep ring order, and that a descriptor that fails its read or
-a check, or is aborted before dispatch, is reported within
+``formal/dmd_ctrl_fetch`` proves that no ring slot is read while the burst
+read from it earlier has no report written, that every fetched descriptor
+leaves the dispatch queue once, by a report of its own or by a dispatch to its
+channel, that dispatches keep ring order, and that a descriptor that fails its
+read or a check, or is aborted before dispatch, is reported within
 ``(PREFETCH + 1) * (CHANNELS + 1)`` cycles of the last beat of its read or of
 the ``ABORT`` write, whichever is later. At two channels that is 15 cycles, and
 at eight it is the specification's 45. The harness computes the checks of
 Checks in the specification from the beats itself. The conversion is replaced
 by a stand-in that answers within four cycles with a free late flag, reads are
 ready and every beat arrives within three cycles, and a waiting report is
-taken within ``CHANNELS + 1`` cycles. The first descriptor can arrive by cycle
-6, so a miss of the bound can show within depth 24 only for the first few
-descriptors.
+taken within ``CHANNELS + 1`` cycles. ``RPT_TAIL`` advances only over
+descriptors that have left the dispatch queue, in any order, and the harness
+names the ring index of each report that it passes. The first descriptor can
+arrive by cycle 6, so a miss of the bound can show within depth 24 only for
+the first few descriptors.
 
 ``formal/dmd_ctrl_chan`` proves for one channel's two burst slots that every
 report names a dispatched burst that has no report yet, that bursts that ran
@@ -112,16 +115,17 @@ within three cycles, and the watchdog is off.
 
 The report queue and ring (``wfec_dmd_ctrl_rpt``) are not part of either
 proof. The assertions in ``wfec_dmd_ctrl`` check the whole path in simulation:
-one report queued and one written per fetched descriptor, dispatch in ring
-order, the order of bursts that ran on each channel, the bound of 45 cycles
-while the report queue takes reports, and the stop after an abort of a running
-burst. The bound there starts from the fetch unit's own check result, where the
+one report queued and one written per fetched descriptor, no ring slot read
+again before the report of the burst read from it has been written, dispatch
+in ring order, the order of bursts that ran on each channel, the bound of 45
+cycles while the report queue takes reports, and the stop after an abort of a
+running burst. The bound there starts from the fetch unit's own check result, where the
 proof computes the checks itself.
 
 Known failures
 ~~~~~~~~~~~~~~
 
-Four tasks show faults and are not default tasks.
+Three tasks show faults and are not default tasks.
 
 =================================  ============================================
 task                               fault
@@ -139,11 +143,6 @@ task                               fault
                                    the request is counted against whichever
                                    slot the controller's take logic then
                                    selects.
-``dmd_ctrl_fetch`` ``tag_reuse``   Reports come in completion order, so
-                                   ``RPT_TAIL`` can let the fetch read a ring
-                                   slot again while the burst read from it
-                                   earlier still waits. Two bursts in flight
-                                   then carry one ring index.
 ``dmd_ctrl_chan`` ``abort_armed``  An ``ABORT`` in the cycle of ``armed[c]``
                                    ends the burst as pending (detail 1)
                                    without a stop, although ``armed[c]``
@@ -152,6 +151,5 @@ task                               fault
 =================================  ============================================
 
 The default tasks leave these cases out through assumptions: the demapper
-proof checks requests where they are formed, the fetch harness reads no ring
-slot again while it is in the unit, and the channel harness sends no
+proof checks requests where they are formed, and the channel harness sends no
 ``ABORT`` for the pending burst in the cycle of ``armed``.

@@ -1,43 +1,37 @@
 # Ring of four, two channels. The conversion is replaced by a stand-in that answers within four
 # cycles with a free late flag. Reads are ready and every beat arrives within three cycles, the
 # report arbiter takes a waiting report within CHANNELS + 1 cycles (the report queue has space),
-# and RPT_TAIL moves only over descriptors that have left the unit. Fields that no check reads
-# are held at zero, and no ring slot is read again while the descriptor read from it earlier is
-# still in the unit.
+# and RPT_TAIL moves only over descriptors that have left the unit, in any order, and names the
+# ring index of each report it passes. Fields that no check reads are held at zero.
 #
-# bmc: abc bmc3 to depth 24. Every fetched descriptor leaves the unit once, by its own report or
-# by a dispatch to its channel, never both, never twice. Dispatches keep ring order. A descriptor
+# bmc: abc bmc3 to depth 24. No ring slot is read while the burst read from it earlier has no
+# report written. Every fetched descriptor leaves the unit once, by its own report or by a
+# dispatch to its channel, never both, never twice. Dispatches keep ring order. A descriptor
 # that fails its read or a check, or is aborted before dispatch, is reported within
 # (PREFETCH + 1) * (CHANNELS + 1) = 15 cycles of its last beat or of the ABORT write, the
 # specification's 45 cycles at eight channels. The first descriptor can arrive by cycle 6, so a
 # miss of that bound shows within the depth only for the first descriptors.
 #
-# tag_reuse is a known failure and not a default task (see the README): a ring slot is read again
-# while the burst read from it earlier still waits.
-#
-# cover: a dispatch after the ring wrapped, an abort waiting for its report, and an illegal
-# descriptor reported in the cycle of a dispatch, to depth 30.
+# cover: a dispatch after the ring wrapped, an abort waiting for its report, an illegal
+# descriptor reported in the cycle of a dispatch, and a fetch that waits at a ring slot whose
+# burst has no report written although fewer bursts than the ring holds are in flight, to
+# depth 30.
 [tasks]
 bmc default main
 cover default main
-tag_reuse
 
 [options]
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover
 cover: depth 30
-tag_reuse: mode bmc
-tag_reuse: depth 20
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
-tag_reuse: smtbmc yices
 
 [script]
 main: read_slang -DSYNTHESIS -DWFEC_DMD_CHANNELS=2 -DWFEC_DMD_RING_LOG2=2 wfec_dmd_pkg.sv wfec_dmd_ctrl_conv_fv.sv wfec_dmd_ctrl_fetch.sv wfec_dmd_ctrl_fetch_fv.sv --top wfec_dmd_ctrl_fetch_fv
-tag_reuse: read_slang -DSYNTHESIS -DWFEC_DMD_CHANNELS=2 -DWFEC_DMD_RING_LOG2=2 -DWFEC_FV_TAG_REUSE wfec_dmd_pkg.sv wfec_dmd_ctrl_conv_fv.sv wfec_dmd_ctrl_fetch.sv wfec_dmd_ctrl_fetch_fv.sv --top wfec_dmd_ctrl_fetch_fv
 prep -top wfec_dmd_ctrl_fetch_fv
 
 [files]

@@ -9,6 +9,7 @@ module wfec_dmd_ctrl_fetch_fv
     input logic                i_enable,
     input logic [   PTR_W-1:0] i_desc_tail,
     input logic                i_rpt_step,
+    input logic [   TAG_W-1:0] i_rpt_step_tag,
     input logic                i_rd_ready,
     input logic                i_beat_valid,
     input logic [  AXI_DW-1:0] i_beat_data,
@@ -54,6 +55,8 @@ module wfec_dmd_ctrl_fetch_fv
       .i_ring_log2    (4'(RING_MAX_LOG2)),
       .i_desc_tail    (i_desc_tail),
       .i_rpt_tail     (rpt_tail_r),
+      .i_rpt_done     (i_rpt_step),
+      .i_rpt_done_tag (i_rpt_step_tag),
       .o_desc_head    (desc_head),
       .o_fetch_pending(fetch_pending),
       .o_busy         (busy),
@@ -184,6 +187,7 @@ module wfec_dmd_ctrl_fetch_fv
   logic [PTR_W-1:0] fetch_ptr_r, arrive_ptr_r, done_r;
   logic [TAG_W-1:0] fetch_tag, arrive_tag, report_tag, dispatch_tag;
   logic [RING-1:0] fetched_r, arrived_r, abort_wait_r, early_r;
+  logic [RING-1:0] left_r, flight_r;
   logic [RING-1:0][PTR_W-1:0] order_r;
   logic [RING-1:0][ CH_W-1:0] channel_r;
   logic [RING-1:0][AGE_W-1:0] early_age_r;
@@ -196,19 +200,11 @@ module wfec_dmd_ctrl_fetch_fv
   assign dispatched = dispatch != '0;
   assign dispatch_tag = burst.tag;
 
-  // RPT_TAIL moves over descriptors that have left, once each
+  // RPT_TAIL moves over descriptors that have left, once each and in any order, because reports
+  // are written in completion order
   always_comb begin
-    if (i_rpt_step) assume (rpt_tail_r != done_r);
+    if (i_rpt_step) assume (rpt_tail_r != done_r && left_r[i_rpt_step_tag]);
   end
-
-  // Reports come in completion order, so RPT_TAIL can let the fetch read a ring slot again while
-  // the burst read from it earlier still runs, and two bursts then carry one index. The default
-  // tasks leave that out, the tag_reuse task shows it.
-`ifndef WFEC_FV_TAG_REUSE
-  always_comb begin
-    if (rd_issue) assume (!fetched_r[fetch_tag]);
-  end
-`endif
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -218,6 +214,8 @@ module wfec_dmd_ctrl_fetch_fv
       rpt_tail_r <= '0;
       fetched_r <= '0;
       arrived_r <= '0;
+      left_r <= '0;
+      flight_r <= '0;
       abort_wait_r <= '0;
       early_r <= '0;
       early_age_r <= '0;
@@ -227,9 +225,14 @@ module wfec_dmd_ctrl_fetch_fv
       for (int t = 0; t < RING; t++) begin
         if (early_r[t]) early_age_r[t] <= early_age_r[t] + AGE_W'(1);
       end
+      if (i_rpt_step) begin
+        left_r[i_rpt_step_tag]   <= 1'b0;
+        flight_r[i_rpt_step_tag] <= 1'b0;
+      end
       if (rd_issue) begin
         fetch_ptr_r <= fetch_ptr_r + PTR_W'(1);
         fetched_r[fetch_tag] <= 1'b1;
+        flight_r[fetch_tag] <= 1'b1;
         arrived_r[fetch_tag] <= 1'b0;
         abort_wait_r[fetch_tag] <= 1'b0;
         order_r[fetch_tag] <= fetch_ptr_r;
@@ -260,16 +263,19 @@ module wfec_dmd_ctrl_fetch_fv
       if (report) begin
         fetched_r[report_tag] <= 1'b0;
         early_r[report_tag]   <= 1'b0;
+        left_r[report_tag]    <= 1'b1;
       end
-      if (dispatched) fetched_r[dispatch_tag] <= 1'b0;
+      if (dispatched) begin
+        fetched_r[dispatch_tag] <= 1'b0;
+        left_r[dispatch_tag] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
-`ifdef WFEC_FV_TAG_REUSE
-      if (rd_issue) assert (!fetched_r[fetch_tag]);
-`endif
+      // at most one burst in flight per ring index
+      if (rd_issue) assert (!flight_r[fetch_tag]);
       if (report) assert (fetched_r[report_tag] && arrived_r[report_tag]);
       if (dispatched) begin
         assert (fetched_r[dispatch_tag] && arrived_r[dispatch_tag]);
@@ -300,6 +306,8 @@ module wfec_dmd_ctrl_fetch_fv
       cover (dispatched && fetch_ptr_r == PTR_W'(RING + 1));
       cover (report && rpt.status == ST_ABORT && early_age_r[report_tag] > AGE_W'(4));
       cover (report && rpt.status == ST_ILLEGAL && dispatched);
+      cover (!rd_valid && i_enable && desc_head != i_desc_tail && flight_r[TAG_W'(desc_head)] &&
+             PTR_W'(desc_head - rpt_tail_r) < PTR_W'(RING));
     end
   end
 

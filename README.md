@@ -357,18 +357,12 @@ Demodulator:
     so the controller can end the stopped burst before that request is taken.
     By a reading of `wfec_dmd_ctrl_chan`, not by a run, the request is then
     counted against whichever slot its take logic selects.
-  - `formal/dmd_ctrl_fetch` task `tag_reuse`: reports come in completion
-    order, so `RPT_TAIL` can let the fetch read a ring slot again while the
-    burst read from it earlier still waits for its channel, and two bursts in
-    flight then carry one ring index. An `ABORT` of that index and the report
-    index are then ambiguous.
   - `formal/dmd_ctrl_chan` task `abort_armed`: an `ABORT` in the cycle of
     `armed[c]` ends the burst as pending (status 5, detail 1) and sends no
     stop, although by the specification `armed[c]` means that the tracker has
     taken the burst up and runs it.
-  The default tasks assume these cases away. The assertion on ring-slot reuse
-  in `wfec_dmd_ctrl` did not fire in the top-level cases, and the other three
-  cases have no assertion in simulation.
+  The default tasks assume these cases away, and none of the three cases has
+  an assertion in simulation.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
   overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
   inputs of the burst-level run or accepted as any outcome the specification
