@@ -1639,10 +1639,12 @@ order. An entry is freed when its descriptor is dispatched, or when its
 descriptor has been reported and every older entry has been freed.
 
 1. Fetch. While ``CTRL.enable`` is 1, the block is not halted,
-   ``DESC_HEAD != DESC_TAIL``, the dispatch queue has a free entry and the
-   number of bursts in flight is below the ring size, the descriptor at
-   ``DESC_HEAD`` is read into a free entry and ``DESC_HEAD`` advances when the
-   read is issued. Descriptor reads complete in issue order.
+   ``DESC_HEAD != DESC_TAIL``, the dispatch queue has a free entry, the
+   number of bursts in flight is below the ring size and the burst read
+   earlier from the ring slot at ``DESC_HEAD`` is no longer in flight, the
+   descriptor at ``DESC_HEAD`` is read into a free entry and ``DESC_HEAD``
+   advances when the read is issued. Descriptor reads complete in issue
+   order.
 2. Check. Every descriptor is checked in the cycle in which the last beat of
    its read arrives (Checks). A descriptor that fails, or whose read failed,
    is reported at once and is never converted or dispatched, whatever waits
@@ -1708,9 +1710,22 @@ keeps its entry of the dispatch queue until a report queue entry is free. The
 queue cannot fill while the ring has 16 entries or fewer, because at most 16
 bursts are then in flight.
 
-A descriptor slot of the ring can be written again once ``DESC_HEAD`` has
-passed it. A report slot is free again when firmware has moved ``RPT_HEAD``
-past it.
+A burst is in flight from the issue of its descriptor read until
+``RPT_TAIL`` advances over its report. Because reports are in completion
+order, ``RPT_TAIL`` can pass the report of a younger burst while an older one
+is still in flight, so the count of bursts in flight alone does not keep ring
+indices apart. The fetch therefore waits at a ring slot whose earlier burst
+is still in flight, and the descriptors behind it in the ring wait with it. At
+most one burst in flight has a given ring index, and the reports of the bursts
+read from one slot are written in the order of their reads.
+
+Firmware writes a descriptor into the slot at ``DESC_TAIL`` before it moves
+``DESC_TAIL`` past it. A descriptor slot can be written again once
+``DESC_HEAD`` has passed it, even while the burst read from it is in flight.
+The block reads the new descriptor only after the report of that burst has
+been written, so each report and each ``ABORT`` of the index refer to the
+descriptor that the slot held when the burst in flight was read. A report slot
+is free again when firmware has moved ``RPT_HEAD`` past it.
 
 Errors, abort and watchdog
 --------------------------
@@ -1776,8 +1791,9 @@ if that comes later. A pending burst is reported at once with detail 1. A
 running burst is stopped and drained. A burst in write-out awaits its
 responses. Otherwise ``IRQ_STATUS[2]`` (abort miss) is set in the cycle after
 the access, so a read that follows the write sees it, and no burst changes.
-Because bursts in flight never exceed the ring size, at most one burst
-matches. A burst that already has an error keeps its status.
+Because a ring slot is not read again while the burst read from it is in
+flight, at most one burst matches. A burst that already has an error keeps its
+status.
 
 A fall of a channel's ``CH_ENABLE`` bit aborts, as above, the channel's
 pending and running bursts and every descriptor of the channel that passed
