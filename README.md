@@ -347,15 +347,6 @@ Demodulator:
   channel), the dispatch queue (depth 24) and the channel slots (depth 30).
   The controller is proved in those two parts, and the report queue and ring
   only by the concurrent assertions of `wfec_dmd_ctrl` in the top-level cases.
-- Known failures of the demodulator proofs, kept out of `make formal` as
-  tasks that are not default and run by name:
-  - `formal/dmd_ctrl_fetch` task `tag_reuse`: reports come in completion
-    order, so `RPT_TAIL` can let the fetch read a ring slot again while the
-    burst read from it earlier still waits for its channel, and two bursts in
-    flight then carry one ring index. An `ABORT` of that index and the report
-    index are then ambiguous.
-  The default tasks assume these cases away. The assertion on ring-slot reuse
-  in `wfec_dmd_ctrl` did not fire in the top-level cases.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
   overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
   inputs of the burst-level run or accepted as any outcome the specification
