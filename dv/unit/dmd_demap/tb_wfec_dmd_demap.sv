@@ -583,7 +583,7 @@ module tb_wfec_dmd_demap;
     if (cover_cause_form == 0) fail("no stop followed a request formed in the cycle before");
     if (cover_words_uncovered == 0) fail("no stop met complete words that no request covered");
     $display(
-        "dmd_demap: %0d bursts, %0d stops (%0d kept a request), %0d requests, %0d beats, %0d cycles",
+        "dmd_demap: %0d bursts, %0d stops (%0d kept one), %0d requests, %0d beats, %0d cycles",
         n_bursts, stops_done, stops_kept, checked_reqs, checked_beats, cycle);
     $display("dmd_demap: %0d stops in the cycle after a request formed, %0d with words uncovered",
              cover_cause_form, cover_words_uncovered);
