@@ -510,7 +510,28 @@ whose next request is complete in the buffer. It goes into a request FIFO of
 and length, into a job FIFO of the same depth. The beat reader reads the
 job's words in order into a four-entry beat FIFO and reads only while the
 FIFO has room for the words in the RAM's two cycles of latency. A beat's
-``err`` is the stored flag or a parity error.
+``err`` is the stored flag or a parity error. Beats are read only for a job
+whose request has been accepted (the job FIFO holds more entries than the
+request FIFO) or whose request is on offer at the head of the request FIFO.
+A request that is never offered therefore has no beat in the reader or the
+beat FIFO.
+
+Each channel counts its requests in the request FIFO and, of these, its stale
+ones. ``stop[c]`` drops the channel's partial word, sets the write pointer back
+to the covered pointer to free the completed words that no request covers, and
+loads the stale count with the channel's queued count. The request at the head
+is left out of the count when it was on offer and refused in the cycle before
+the stop and is refused again, because it must still be offered. A one-bit
+register records that the head was on offer and refused, and a head request
+whose channel has a stale count, or is stopped in this cycle, is not offered
+unless that bit is set. The channel's stale requests are its oldest ones in the
+FIFO, so they reach the head before any request of its next burst.
+
+A stale head is dropped once the job FIFO holds as many entries as the request
+FIFO, which means that every accepted request has had all its beats read and
+the job at the head of the job FIFO is the stale request's own. The drop pops
+both FIFOs in one cycle, decrements the stale count, and advances the read
+pointer by the job's length, so the words are released unread.
 
 ======================================  ================
 state per channel                       bits
@@ -518,6 +539,7 @@ state per channel                       bits
 word register, position, ``err``, live  64 + 2 + 1 + 1
 address, words left, pad bytes          32 + 13 + 4
 write, covered and read pointers        3 x 6
+queued and stale request counts         2 x 5
 ======================================  ================
 
 DMA
@@ -778,7 +800,12 @@ module                   holds
                          into a full output queue, symbols in flight bounded
 ``wfec_dmd_demap``       request and job FIFOs never overflow, no push into a
                          full beat FIFO, request and beat held while refused,
-                         each channel within its 32 slots
+                         each channel within its 32 slots, a stale request
+                         dropped only before its first beat is read, from a
+                         stop until the channel forms its next request only
+                         the request refused in the cycle before is offered,
+                         formed requests within the burst's range, 16 beats
+                         and one 4 KB page, with the padding on the last
 ``wfec_dmd_dma``         an LLR take only with its ready, report and LLR
                          responses never in one cycle
 ``wfec_dmd_dma_rd``      no push into a full buffer, read data only with reads
