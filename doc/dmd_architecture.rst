@@ -649,6 +649,13 @@ no more than 16 bursts are in flight. With a larger ring that stays full,
 fetching goes on until the bursts in flight reach the ring size, and the
 reports beyond the twentieth then wait in their slots.
 
+The fetch keeps one busy bit per ring slot, set when the slot's descriptor
+read is accepted and cleared when the write of that burst's report is
+answered with OKAY, where ``RPT_TAIL`` advances. The bit at the fetch pointer
+must be clear before the next read, so a slot is never read again while the
+burst read from it earlier is in flight, even when reports come out of ring
+order. A halt flush or a ring restart clears every bit.
+
 Arbitration
 -----------
 

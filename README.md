@@ -90,7 +90,7 @@ that cover them. Firmware includes `sw/wfec_regs.h`.
 | UW search over the window in 16-symbol segments, CFAR detection, timing, frequency, phase, amplitude, noise and LLR gain estimates, earliest deadline first | built, checked bit for bit (`dv/unit/dmd_acq`, 324 cycles for a 64-symbol UW and W = 8) |
 | cubic interpolator and Gardner timing loop, one symbol every 8 cycles per channel | built, checked bit for bit (`dv/unit/dmd_trk`) |
 | feed-forward carrier recovery from UW and pilot blocks with three blocks of look-ahead, symbol store of 512 symbols per channel | built, checked bit for bit (`dv/unit/dmd_car`) |
-| QPSK LLRs with the measured or a fixed gain, 6-bit saturation, packing and LLR writes | built, checked bit for bit |
+| QPSK LLRs with the measured or a fixed gain, 6-bit saturation, packing and LLR writes | built, checked bit for bit (`dv/unit/dmd_car`, `dv/unit/dmd_demap`) |
 | descriptor and report rings, prefetch, checks on arrival, immediate reports, watchdog, abort, channel disable, parity injection, fatal halt, interrupt, AXI4 master with two reads and two writes outstanding | built, checked by the top-level cases and `dv/unit/dmd_ctrl` |
 
 Its registers, descriptor and report layouts and every algorithm are specified
