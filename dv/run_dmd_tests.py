@@ -5,6 +5,7 @@ import hashlib
 import json
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 import run_tests as suite
@@ -90,6 +91,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('-j', '--jobs', type=int, default=2)
     parser.add_argument('--list', action='store_true')
+    parser.add_argument('--fail-fast', action='store_true',
+                        help='start no case after the first unlisted failure')
     parser.add_argument('tests', nargs='*')
     args = parser.parse_args()
 
@@ -114,10 +117,23 @@ def main():
         return 1
 
     known = read_known()
-    passes = fails = expected_fails = 0
+    stop = threading.Event()
+
+    def start(case):
+        if stop.is_set():
+            return case.stem, None, 'stopped after a failure'
+        name, ok, text = run_case(binary, case)
+        if args.fail_fast and not ok and name not in known:
+            stop.set()
+        return name, ok, text
+
+    passes = fails = expected_fails = not_run = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for name, ok, text in pool.map(lambda c: run_case(binary, c), cases):
-            if ok:
+        for name, ok, text in pool.map(start, cases):
+            if ok is None:
+                not_run += 1
+                print(f'NOT RUN {name}: {text}')
+            elif ok:
                 passes += 1
                 print(f'PASS {name}: {text}')
                 if name in known:
@@ -130,6 +146,9 @@ def main():
                 print(f'FAIL {name}: {text}')
     if expected_fails:
         print(f'{expected_fails} known failures, listed in {suite.KNOWN.relative_to(ROOT)}')
+    if not_run:
+        print(f'{passes} passed, {fails} failed, {not_run} not run')
+        return 1
     print(f'{passes} passed, {fails} failed')
     return 0 if fails == 0 else 1
 

@@ -58,6 +58,9 @@ VARIANTS = {
 
 DEFAULT_TIMEOUT = 900
 RESULT = re.compile(r'^RESULT (PASS|FAIL) ')
+# --fail-fast stops on these, as the mutant runner kills on them
+STOPPING = {'FAIL', 'CRASH'}
+NOT_RUN = 'NOT RUN'
 
 
 def read_known():
@@ -247,6 +250,8 @@ def main():
     parser.add_argument('--scenarios', type=Path,
                         help='take generated scenarios from this build folder')
     parser.add_argument('--list', action='store_true', help='list the tests')
+    parser.add_argument('--fail-fast', action='store_true',
+                        help='start no test after the first unlisted FAIL or CRASH')
     parser.add_argument('--results', type=Path,
                         help='write every test status to this JSON file')
     parser.add_argument('--build', type=Path, default=BUILD,
@@ -274,9 +279,19 @@ def main():
             results[name] = ('CRASH', 'testbench did not build', 0.0)
     else:
         runnable = [t for t in tests if t not in unknown]
+        stop = threading.Event()
+
+        # tests run in the order given, and after a stop the rest are marked, not run
+        def start(name):
+            if stop.is_set():
+                return NOT_RUN, 'stopped after a failure', 0.0
+            result = run_test(name, binaries, args.seed, args.timeout)
+            if args.fail_fast and result[0] in STOPPING and name not in known:
+                stop.set()
+            return result
+
         with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-            futures = {pool.submit(run_test, name, binaries, args.seed,
-                                   args.timeout): name for name in runnable}
+            futures = {pool.submit(start, name): name for name in runnable}
             for future in concurrent.futures.as_completed(futures):
                 name = futures[future]
                 results[name] = future.result()
@@ -291,10 +306,14 @@ def main():
             'tests': {name: status for name, (status, _, _) in results.items()}},
             indent=1) + '\n')
     passed = sum(1 for status, _, _ in results.values() if status == 'PASS')
-    failed = len(results) - passed
+    skipped = sum(1 for status, _, _ in results.values() if status == NOT_RUN)
+    failed = len(results) - passed - skipped
     unlisted = [n for n, (status, _, _) in results.items()
-                if status != 'PASS' and n not in known]
-    print(f'{passed} passed, {failed} failed')
+                if status != 'PASS' and (n not in known or status == NOT_RUN)]
+    if skipped:
+        print(f'{passed} passed, {failed} failed, {skipped} not run')
+    else:
+        print(f'{passed} passed, {failed} failed')
     return 1 if unlisted or binaries[0] is None else 0
 
 
@@ -305,6 +324,8 @@ def report(name, result, known):
             'but passes now'
     elif status == 'PASS':
         line = f'PASS   {name} ({seconds:.1f} s)'
+    elif status == NOT_RUN:
+        line = f'{status} {name}: {detail}'
     elif name in known:
         line = f'KNOWN  {name} ({status}: {detail}) [{known[name]}]'
     else:
