@@ -368,12 +368,13 @@ class Runner:
         command = [sys.executable, 'dv/run_tests.py', '--build-jobs', str(self.build_jobs),
                    '--build', str(self.build / tag / 'tb'), '--results', str(results)]
         # the baseline may hold the whole suite, so it runs side by side and gets longer;
-        # mutants take the scenarios that it generated
+        # mutants take the scenarios that it generated and start no test after their first kill
         if tag == BASELINE:
             command += ['-j', str(self.jobs)]
             timeout = 3 * self.timeout
         else:
-            command += ['-j', '1', '--scenarios', str(self.build / BASELINE / 'tb')]
+            command += ['-j', '1', '--fail-fast', '--scenarios',
+                        str(self.build / BASELINE / 'tb')]
             timeout = self.timeout
         code = timed(command + names, tree, timeout, self.build / f'{tag}.log')
         if code is None:
@@ -385,10 +386,12 @@ class Runner:
             return None, 'no build'
         return data['tests'], None
 
-    def unit(self, tree, test, tag):
+    def unit(self, tree, test, tag, fail_fast=False):
         binary = DMD_SUITE_BINARY if test.startswith(DMD_SUITE) else UNIT_BINARIES.get(test)
         if binary is None:
             sys.exit(f'{test}: no known binary, so a build error cannot be told from a kill')
+        if fail_fast and test.startswith(DMD_SUITE + ' '):
+            test = DMD_SUITE + ' --fail-fast' + test[len(DMD_SUITE):]
         code = timed(['bash', '-c', test], tree, self.timeout, self.build / f'{tag}.log')
         if code is None:
             return 'timeout'
@@ -410,7 +413,7 @@ class Runner:
             return 'line gone'
         names = suite_tests(row['test'])
         if names is None:
-            return self.unit(tree, row['test'], row['id'])
+            return self.unit(tree, row['test'], row['id'], fail_fast=True)
         statuses, reason = self.suite(tree, names, row['id'])
         if statuses is None:
             return reason
