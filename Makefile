@@ -21,7 +21,7 @@ SYN_WORK = $(abspath $(BUILD))/syn
 SYN_RESULTS = $(SYN_WORK)/results/ihp-sg13g2/wfec/base
 SYN_REPORTS = $(SYN_WORK)/reports/ihp-sg13g2/wfec/base
 
-.PHONY: all lint elab test formal mutants mutants-draw ram-map synth synth-dmd pnr pnr-report gls model-test accuracy accuracy-dmd coverage clean
+.PHONY: all lint elab test formal formal-long mutants mutants-draw ram-map synth synth-dmd pnr pnr-report gls model-test accuracy accuracy-dmd coverage clean
 
 all: lint elab test
 
@@ -97,29 +97,50 @@ test:
 	echo "test: $$passes passed, $$fails failed"; \
 	[ -z "$$failed" ]
 
+# make formal runs the default tasks of every .sby file, make formal-long those tagged long
+FORMAL_SET ?= default
+FORMAL_FILES ?= $(wildcard formal/*/*.sby)
+FORMAL_OUT = $(BUILD)/formal$(if $(filter long,$(FORMAL_SET)),_long)
+
 formal:
-	@files="$(wildcard formal/*/*.sby)"; \
+	@files="$(FORMAL_FILES)"; \
 	[ -n "$$files" ] || { echo "formal: no formal/*/*.sby"; exit 1; }; \
-	mkdir -p $(BUILD)/formal; rm -f $(BUILD)/formal/*.status; \
+	mkdir -p $(FORMAL_OUT); rm -f $(FORMAL_OUT)/*.status; names=""; skipped=""; \
 	for sby in $$files; do \
 	  name=$$(basename $$sby .sby); \
-	  ( if (cd $$(dirname $$sby) && sby -f -j $(JOBS) --prefix $(abspath $(BUILD))/formal/$$name $$(basename $$sby)) \
-	       > $(BUILD)/formal/$$name.log 2>&1 \
-	       && grep -q 'DONE (PASS' $(BUILD)/formal/$$name.log \
-	       && ! grep 'DONE (' $(BUILD)/formal/$$name.log | grep -qv 'DONE (PASS'; then \
-	      echo PASS > $(BUILD)/formal/$$name.status; \
+	  long=$$(awk '/^\[/ { listed = $$0 == "[tasks]"; next } \
+	    listed { for (i = 2; i <= NF; i++) if ($$i == "long") printf " %s ", $$1 }' $$sby); \
+	  if [ $(FORMAL_SET) = long ]; then tasks=$$(echo $$long); \
+	  else tasks=$$(for task in $$(sby --dumpdefaults $$sby); do \
+	    case "$$long" in *" $$task "*) ;; *) echo $$task;; esac; done); fi; \
+	  tasks=$$(echo $$tasks); \
+	  for task in $$(sby --dumptasks $$sby); do \
+	    case " "$$tasks" $$long" in *" $$task "*) ;; *) skipped="$$skipped $$name:$$task";; esac; \
+	  done; \
+	  [ $(FORMAL_SET) != long ] || [ -n "$$tasks" ] || continue; \
+	  names="$$names $$name"; count=$$(echo $$tasks | wc -w); [ $$count -gt 0 ] || count=1; \
+	  ( if (cd $$(dirname $$sby) && sby -f -j $(JOBS) --prefix $(abspath $(FORMAL_OUT))/$$name \
+	         $$(basename $$sby) $$tasks) > $(FORMAL_OUT)/$$name.log 2>&1 \
+	       && [ $$(grep -c 'DONE (PASS' $(FORMAL_OUT)/$$name.log) -eq $$count ] \
+	       && ! grep 'DONE (' $(FORMAL_OUT)/$$name.log | grep -qv 'DONE (PASS'; then \
+	      echo PASS > $(FORMAL_OUT)/$$name.status; \
 	    fi ) & \
 	done; \
 	wait; failed=""; \
-	for sby in $$files; do \
-	  name=$$(basename $$sby .sby); \
-	  if [ "$$(cat $(BUILD)/formal/$$name.status 2>/dev/null)" = PASS ]; then \
+	[ -n "$$names" ] || { echo "formal: no task tagged $(FORMAL_SET)"; exit 1; }; \
+	for name in $$names; do \
+	  if [ "$$(cat $(FORMAL_OUT)/$$name.status 2>/dev/null)" = PASS ]; then \
 	    echo "$$name: PASS"; \
 	  else \
-	    echo "$$name: not PASS, see $(BUILD)/formal/$$name.log"; failed="$$failed $$name"; \
+	    echo "$$name: not PASS, see $(FORMAL_OUT)/$$name.log"; failed="$$failed $$name"; \
 	  fi; \
 	done; \
+	[ $(FORMAL_SET) = long ] || [ -z "$$skipped" ] || echo "formal: in neither make formal nor make formal-long:$$skipped"; \
 	[ -z "$$failed" ] || { echo "formal failed:$$failed"; exit 1; }
+
+# the proofs too long for CI
+formal-long:
+	@$(MAKE) --no-print-directory formal FORMAL_SET=long
 
 coverage:
 	$(PYTHON) scripts/coverage.py --build $(BUILD)/cov --jobs $(JOBS)
