@@ -125,6 +125,7 @@ make elab       # Yosys on both blocks: no latch, loop, undriven or multiply dri
 make ram-map    # RAM wrappers and RAM FIFO against their model, flop and macro bodies
 make coverage   # line, branch and functional coverage over rtl/
 make formal     # SymbiYosys proofs
+make formal-long  # the proof tasks too long for CI (outside CI)
 make mutants    # every unit's mutants (deliberate test bugs) against their tests or proofs
 make accuracy   # turbo and Viterbi accuracy against floating-point decoders
 make accuracy-dmd  # demodulator model accuracy beside the floating-point receiver (outside CI)
@@ -139,6 +140,18 @@ tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys,
 Icarus Verilog 13, Python 3.11 with NumPy and pytest, and
 OpenROAD-flow-scripts with the IHP SG13G2 PDK and its SRAM macros.
 `syn/README.md` describes the flow, the per-unit layout and its sizes.
+
+`.ci/run` must finish within 100 minutes on two cores. To keep it there, the
+16-state Viterbi spread check to depth 8 (task `bmc4` of `wfec_vit_spread`)
+runs in `make formal-long` instead of `make formal`. It took 1,093 s of
+process time in the last measured `make formal` (two busy cores), a third of
+all proof time. CI runs the same check to depth 7 (task `bmc4_short`, 24 s
+alone) beside the 8-state check to depth 10. A task tagged `long` in its
+`.sby` file runs only in `make formal-long`, and either target fails on a
+task that fails or stays undecided. `make formal` also names every task that
+neither target runs. The mutant runner passes `--fail-fast` to both top-level
+suites, so a mutant starts no test after its first failing one, and a
+surviving mutant still runs every test of its row.
 
 ## Measured results
 
@@ -235,7 +248,10 @@ is a known data corruption or hang.
   that repair stopped with OpenROAD's GRT-0183 fault in the incremental
   router.
 - `formal/vit` proves the path-metric spread at 8 and 16 states to depths 10
-  and 8, not at 256 states, where only the simulation assertions hold it.
+  and 8, not at 256 states, where only the simulation assertions hold it. CI
+  runs the 16-state check to depth 7 only, and depth 8 runs in
+  `make formal-long`. The per-level bounds (task `prove3`) run in neither
+  target.
   Induction at 256 states did not finish elaboration, and the per-level
   bounds at 8 and 16 states gave no answer within 10 minutes. Since the group
   metrics are selected a cycle ahead, its depth-8 task takes about 2.4 times
