@@ -143,15 +143,16 @@ OpenROAD-flow-scripts with the IHP SG13G2 PDK and its SRAM macros.
 
 `.ci/run` must finish within 100 minutes on two cores. To keep it there, the
 16-state Viterbi spread check to depth 8 (task `bmc4` of `wfec_vit_spread`)
-runs in `make formal-long` instead of `make formal`. It took 1,093 s of
-process time in the last measured `make formal` (two busy cores), a third of
-all proof time. CI runs the same check to depth 7 (task `bmc4_short`, 24 s
-alone) beside the 8-state check to depth 10. A task tagged `long` in its
-`.sby` file runs only in `make formal-long`, and either target fails on a
-task that fails or stays undecided. `make formal` also names every task that
-neither target runs. The mutant runner passes `--fail-fast` to both top-level
-suites, so a mutant starts no test after its first failing one, and a
-surviving mutant still runs every test of its row.
+runs in `make formal-long` instead of `make formal`. It took 878 s (759 s of
+process time) alone in `make formal-long`, and with it `make formal` took
+38.5 minutes on two busy cores. Without it, `make formal` took 7.3 minutes
+in `.ci/run` on two cores, beside ram-map and coverage. CI runs the same
+check to depth 7 (task `bmc4_short`) beside the 8-state check to depth 10.
+A task tagged `long` in its `.sby` file runs only in `make formal-long`, and
+either target fails on a task that fails or stays undecided. `make formal`
+also names every task that neither target runs. The mutant runner passes
+`--fail-fast` to both top-level suites, so a mutant starts no test after its
+first failing one, and a surviving mutant still runs every test of its row.
 
 ## Measured results
 
@@ -172,7 +173,8 @@ issues.
 | TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles (7,025 before the LLR buffer's load port register) | `make test` (`enc_k6144_alone`) |
 | line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 97.6 % of branch arms (engine 99.7 % and 98.8 %, demodulator 99.2 % and 96.2 %), 189 of 189 functional points hit (142 of the engine, 47 of the demodulator); the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
 | mutants, every unit of both blocks | each killed, proved equivalent or waived (at most two waived) | engine: 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived; demodulator: 17 rows (m38 to m55 without m46), 17 killed. m38 and m51 first survived and are killed by `dmd_eight_channels` and by `dmd_err_overrun` (write responses held); m46 survived because the write response's last flag was read by nothing, so the flag was removed and the row went with its line | `make mutants` |
-| CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | with an engine synthesis on three threads beside it: lint 12 s, test 187 s and elab 82 s (281 s together, both blocks), ram-map 77 s, coverage 365 s, mutants 1,172 s (53 rows of both blocks), formal 2,074 s beside them, 2,358 s in all, every target passed | `.ci/run` |
+| CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | with an engine synthesis on three threads beside it: lint 12 s, test 187 s and elab 82 s (281 s together, both blocks), ram-map 77 s, coverage 365 s, mutants 1,172 s (53 rows of both blocks), formal 2,074 s beside them (with `wfec_vit_spread` task `bmc4`, since moved to `make formal-long`), 2,358 s in all, every target passed | `.ci/run` |
+| CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | lint 6 s, test 317 s, elab 37 s, ram-map 154 s, coverage 637 s, mutants 1,649 s (52 rows, 47 killed, 3 proved equivalent, 2 waived), formal without `bmc4` finished 438 s after its start, beside ram-map and coverage (`.ci/run` prints 792 s, when it collects the result), 2,800 s (47 minutes) in all. In that run test failed on three model tests of the report queue cases and mutants stopped at once because `wfec_dmd_dma` had no rows, so mutants was run again alone, with the same pinning and without that unit | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | this RTL synthesized: 342,040 cells, 9.98 mm2, +2.457 ns on the synthesized netlist; its global placement was stopped unfinished after about an hour on three threads, so there is no placed figure for it. Earlier, the release RTL synthesized: 343,197 cells, 9.95 mm2, 82 SRAM macros. Placed run, on the RTL before the Viterbi group select and the DMA write-buffer parity: +2.618 ns on the synthesized netlist, -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf` (-5.183 ns), then `wfec_vit` (-1.502 ns, before its change), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns); every other unit +0.36 ns or better | `make synth` |
 | layout per unit, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not completed, see known issues. Worst setup slack after placement, clock-tree synthesis and global routing: `wfec_vit` +1.52, +1.48 ns; `wfec_siso` +2.40, +0.42, +0.36 ns; the rest at `WFEC_KMAX` 2048 -3.34, -1.19 ns | `make pnr` |
 | gate-level check of the release RTL's `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset | `make gls` |
