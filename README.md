@@ -126,6 +126,7 @@ make elab       # Yosys on both blocks: no latch, loop, undriven or multiply dri
 make ram-map    # RAM wrappers and RAM FIFO against their model, flop and macro bodies
 make coverage   # line, branch and functional coverage over rtl/
 make formal     # SymbiYosys proofs
+make formal-long  # the proof tasks too long for CI (outside CI)
 make mutants    # every unit's mutants (deliberate test bugs) against their tests or proofs
 make accuracy   # turbo and Viterbi accuracy against floating-point decoders
 make accuracy-dmd  # demodulator model accuracy beside the floating-point receiver (outside CI)
@@ -140,6 +141,19 @@ tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys,
 Icarus Verilog 13, Python 3.11 with NumPy and pytest, and
 OpenROAD-flow-scripts with the IHP SG13G2 PDK and its SRAM macros.
 `syn/README.md` describes the flow, the per-unit layout and its sizes.
+
+`.ci/run` must finish within 100 minutes on two cores. To keep it there, the
+16-state Viterbi spread check to depth 8 (task `bmc4` of `wfec_vit_spread`)
+runs in `make formal-long` instead of `make formal`. It took 878 s (759 s of
+process time) alone in `make formal-long`, and with it `make formal` took
+38.5 minutes on two busy cores. Without it, `make formal` took 7.3 minutes
+in `.ci/run` on two cores, beside ram-map and coverage. CI runs the same
+check to depth 7 (task `bmc4_short`) beside the 8-state check to depth 10.
+A task tagged `long` in its `.sby` file runs only in `make formal-long`, and
+either target fails on a task that fails or stays undecided. `make formal`
+also names every task that neither target runs. The mutant runner passes
+`--fail-fast` to both top-level suites, so a mutant starts no test after its
+first failing one, and a surviving mutant still runs every test of its row.
 
 ## Measured results
 
@@ -160,7 +174,8 @@ issues.
 | TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles (7,025 before the LLR buffer's load port register) | `make test` (`enc_k6144_alone`) |
 | line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 97.6 % of branch arms (engine 99.7 % and 98.8 %, demodulator 99.2 % and 96.2 %), 189 of 189 functional points hit (142 of the engine, 47 of the demodulator); the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
 | mutants, every unit of both blocks | each killed, proved equivalent or waived (at most two waived) | engine: 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived; demodulator: 38 rows (m38 to m77 without m46 and m51), 37 killed and m77 proved equivalent, none waived, in 795 s on two jobs with the nine demodulator units named in `MUTANT_UNITS`. m46 and m51 left the table with their lines, m46 when the write response's unread last flag was removed and m51 when the DMA's write side was rebuilt on the engine's split and address modules, and m74 and m75 are the DMA's share drawn again from the new files. m56 to m73, m76 and m77 are edge mutants (comparison boundary, rounding offset, limit, sign, order and index faults), two or three for each unit. The 22 rows from m56 on took 695 s of mutant time (2 to 71 s each). m38 first survived and is killed by `dmd_eight_channels`. m57, m58, m66, m67, m72, m75 and m76 first survived. They are killed by `dmd_late` (the late counter read), by the carrier unit test's low Es/N0 run with look-ahead pilot blocks, by two directed acquisition bursts (a timing quotient that divides exactly, a phase product on half an LSB), by the front-end case `mf_saturate`, by `dmd_history_mix` and by the new case `dmd_desc_reads_ahead` (two descriptor reads outstanding). m77 first survived every top-level case, and `formal/dmd_dma_wr` proves that the count term it changes never decides the write hold | `make mutants` |
-| CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | with an engine synthesis on three threads beside it: lint 12 s, test 187 s and elab 82 s (281 s together, both blocks), ram-map 77 s, coverage 365 s, mutants 1,172 s (53 rows of both blocks), formal 2,074 s beside them, 2,358 s in all, every target passed | `.ci/run` |
+| CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | with an engine synthesis on three threads beside it: lint 12 s, test 187 s and elab 82 s (281 s together, both blocks), ram-map 77 s, coverage 365 s, mutants 1,172 s (53 rows of both blocks), formal 2,074 s beside them (with `wfec_vit_spread` task `bmc4`, since moved to `make formal-long`), 2,358 s in all, every target passed | `.ci/run` |
+| CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | lint 6 s, test 317 s, elab 37 s, ram-map 154 s, coverage 637 s, mutants 1,649 s (52 rows, 47 killed, 3 proved equivalent, 2 waived), formal without `bmc4` finished 438 s after its start, beside ram-map and coverage (`.ci/run` prints 792 s, when it collects the result), 2,800 s (47 minutes) in all. In that run test failed on three model tests of the report queue cases and mutants stopped at once because `wfec_dmd_dma` had no rows, so mutants was run again alone, with the same pinning and without that unit | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | this RTL synthesized: 342,040 cells, 9.98 mm2, +2.457 ns on the synthesized netlist; its global placement was stopped unfinished after about an hour on three threads, so there is no placed figure for it. Earlier, the release RTL synthesized: 343,197 cells, 9.95 mm2, 82 SRAM macros. Placed run, on the RTL before the Viterbi group select and the DMA write-buffer parity: +2.618 ns on the synthesized netlist, -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf` (-5.183 ns), then `wfec_vit` (-1.502 ns, before its change), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns); every other unit +0.36 ns or better | `make synth` |
 | layout per unit, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not completed, see known issues. Worst setup slack after placement, clock-tree synthesis and global routing: `wfec_vit` +1.52, +1.48 ns; `wfec_siso` +2.40, +0.42, +0.36 ns; the rest at `WFEC_KMAX` 2048 -3.34, -1.19 ns | `make pnr` |
 | gate-level check of the release RTL's `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset | `make gls` |
@@ -236,7 +251,10 @@ is a known data corruption or hang.
   that repair stopped with OpenROAD's GRT-0183 fault in the incremental
   router.
 - `formal/vit` proves the path-metric spread at 8 and 16 states to depths 10
-  and 8, not at 256 states, where only the simulation assertions hold it.
+  and 8, not at 256 states, where only the simulation assertions hold it. CI
+  runs the 16-state check to depth 7 only, and depth 8 runs in
+  `make formal-long`. The per-level bounds (task `prove3`) run in neither
+  target.
   Induction at 256 states did not finish elaboration, and the per-level
   bounds at 8 and 16 states gave no answer within 10 minutes. Since the group
   metrics are selected a cycle ahead, its depth-8 task takes about 2.4 times
