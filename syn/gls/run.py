@@ -25,7 +25,8 @@ spec.loader.exec_module(runner)
 # the netlist and its wrapper take the place of the RTL, the PDK models the place of the macros
 netlist = str(args.netlist.resolve())
 runner.rtl_files = lambda: ['rtl/wfec_pkg.sv', netlist, 'syn/gls/wfec_gls_ram_probe.sv',
-                            'syn/gls/wfec_gls_iter_probe.sv', 'syn/gls/wfec_top.sv']
+                            'syn/gls/wfec_gls_iter_probe.sv', 'syn/gls/wfec_gls_dma_probe.sv',
+                            'syn/gls/wfec_top.sv']
 verilator = []
 skip = False
 for item in runner.VERILATOR:
