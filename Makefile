@@ -223,15 +223,24 @@ pnr-report:
 
 # gate-level check of the whole engine's synthesized netlist (outside CI): two top-level tests in
 # Verilator on the netlist flattened into Liberty functions, then the reset from x in Icarus on the
-# PDK cell models. GLS_KMAX names the KMAX of a reduced netlist.
+# PDK cell models. GLS_KMAX names the KMAX of a reduced netlist. GLS_PART names a layout part of
+# syn/config.mk instead, whose netlist (by default its routed one) takes the place of its RTL in
+# the top-level tests, every other unit staying RTL, and whose reset is checked alone. GLS_TESTS
+# overrides that part's tests.
 STDCELL_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SRAM_LIBS = $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/*_typ_1p20V_25C.lib)
-GLS_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
+GLS_PART ?=
+GLS_TESTS ?=
+GLS_NETLIST ?= $(if $(GLS_PART),$(SYN_WORK)/results/ihp-sg13g2/wfec_$(GLS_PART)/base/6_final.v,$(SYN_RESULTS)/1_2_yosys.v)
 GLS_KMAX ?=
 GLS_DEFINES = FUNCTIONAL $(if $(GLS_KMAX),WFEC_KMAX=$(GLS_KMAX))
 GLS_WORK = $(abspath $(BUILD))/gls
 
 gls:
+ifneq ($(GLS_PART),)
+	$(PYTHON) syn/gls/part.py --part $(GLS_PART) --netlist $(GLS_NETLIST) \
+	  --work $(GLS_WORK)/$(GLS_PART) --jobs $(JOBS) $(if $(GLS_KMAX),--kmax $(GLS_KMAX)) $(GLS_TESTS)
+else
 	@[ -f $(GLS_NETLIST) ] || { echo "gls: $(GLS_NETLIST) is missing, run make synth first"; exit 1; }
 	mkdir -p $(GLS_WORK)
 	WFEC_GLS_NETLIST=$(GLS_NETLIST) WFEC_GLS_OUT=$(GLS_WORK)/wfec_top_gates.v \
@@ -250,6 +259,7 @@ gls:
 	vvp -n $(GLS_WORK)/reset.vvp > $(GLS_WORK)/reset.log 2>&1; \
 	  grep -E '^(RESULT|ERROR)' $(GLS_WORK)/reset.log | head -20; \
 	  grep -q '^RESULT PASS' $(GLS_WORK)/reset.log
+endif
 
 model-test:
 	$(PYTHON) -m pytest -q dv/model/tests

@@ -25,9 +25,17 @@ if {[info exists ::env(WFEC_GLS_RTL_UNITS)] && $::env(WFEC_GLS_RTL_UNITS) ne ""}
   blackbox {*}$::env(WFEC_GLS_RTL_UNITS)
 }
 
+# WFEC_GLS_TOP names the netlist's top for a part laid out alone
+set top wfec_top
+if {[info exists ::env(WFEC_GLS_TOP)] && $::env(WFEC_GLS_TOP) ne ""} {
+  set top $::env(WFEC_GLS_TOP)
+}
 read_verilog $::env(WFEC_GLS_NETLIST)
-hierarchy -top wfec_top
+hierarchy -check -top $top
+
+# fill, decap and antenna cells of a routed netlist have no function
+delete t:sg13g2_fill_* t:sg13g2_decap_* t:sg13g2_antennanp
 flatten
 opt_clean
-yosys rename wfec_top wfec_top_gates
+yosys rename $top ${top}_gates
 write_verilog -noattr $::env(WFEC_GLS_OUT)

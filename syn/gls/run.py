@@ -11,6 +11,8 @@ SRAM = Path(os.environ['PDK_ROOT']) / 'ihp-sg13g2' / 'libs.ref' / 'sg13g2_sram' 
 parser = argparse.ArgumentParser(
     description='Top-level tests on the flattened gate-level netlist, through dv/run_tests.py.')
 parser.add_argument('--netlist', type=Path, required=True, help='flattened netlist')
+parser.add_argument('--wrapper', type=Path, help='wrapper of a part netlist in place of syn/gls/wfec_top.sv')
+parser.add_argument('--replace', help='RTL file that the wrapper replaces, the rest of the RTL is kept')
 parser.add_argument('--define', action='append', default=[], help='extra +define+ for the build')
 parser.add_argument('--build', type=Path, default=ROOT / 'build' / 'gls' / 'tb')
 parser.add_argument('--jobs', type=int, default=2)
@@ -24,9 +26,16 @@ spec.loader.exec_module(runner)
 
 # the netlist and its wrapper take the place of the RTL, the PDK models the place of the macros
 netlist = str(args.netlist.resolve())
-runner.rtl_files = lambda: ['rtl/wfec_pkg.sv', netlist, 'syn/gls/wfec_gls_ram_probe.sv',
-                            'syn/gls/wfec_gls_iter_probe.sv', 'syn/gls/wfec_gls_dma_probe.sv',
-                            'syn/gls/wfec_top.sv']
+probes = ['syn/gls/wfec_gls_ram_probe.sv', 'syn/gls/wfec_gls_iter_probe.sv',
+          'syn/gls/wfec_gls_dma_probe.sv']
+if args.wrapper:
+    rtl = runner.rtl_files()
+    if args.replace not in rtl:
+        sys.exit(f'run.py: {args.replace} is not in the RTL file list')
+    files = [f for f in rtl if f != args.replace] + [netlist] + probes + [str(args.wrapper.resolve())]
+else:
+    files = ['rtl/wfec_pkg.sv', netlist] + probes + ['syn/gls/wfec_top.sv']
+runner.rtl_files = lambda: files
 verilator = []
 skip = False
 for item in runner.VERILATOR:
