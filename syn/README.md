@@ -94,7 +94,38 @@ worst slacks of each submodule instance and of the unit's own registers (`top`).
 
 `make gls` flattens the netlist of `make synth` with the cells' Liberty functions and runs the
 top-level tests `tc_k40` and `cc_k40` on it in Verilator with the PDK's SRAM models. The error
-tests of the testbench reach into `wfec_iter` by name, so `gls/wfec_top.sv` wraps the netlist
-and adds stand-ins for those names. The same make target then simulates the reset from x in
-Icarus on the PDK's cell models and requires `o_irq`, the AXI valids and readies, `o_pready`
-and `o_pslverr` to be known for 64 cycles after reset.
+tests of the testbench reach into `wfec_iter` and `wfec_dma` by name, so `gls/wfec_top.sv` wraps
+the netlist and adds stand-ins for those names. The same make target then simulates the reset
+from x in Icarus on the PDK's cell models and requires `o_irq`, the AXI valids and readies,
+`o_pready` and `o_pslverr` to be known for 64 cycles after reset.
+
+With `GLS_PART` set to a part of `config.mk` (for example `make gls GLS_PART=siso`), `gls/part.py`
+checks that part's netlist in the engine instead. The netlist is the part's `6_final.v` from
+`make pnr` unless `GLS_NETLIST` names another, such as a synthesized or cut netlist. Its fill,
+decap and antenna cells are removed before it is flattened with the Liberty functions. A wrapper
+under the part's module name, written at build time, takes the place of the part's RTL. It
+connects the netlist and, for a cut part, the RTL of every unit that was cut out, whose pins the
+netlist brings out as ports named after the instance and pin. Every other unit stays RTL. The
+wrapper stops the simulation when a netlist port and the RTL port it connects differ in width.
+The parts of the rest are simulated at `WFEC_KMAX` = 2048.
+
+| `GLS_PART` | RTL replaced | top-level tests |
+|---|---|---|
+| `siso` | `wfec_siso` | `tc_k40`, `tc_m64_m68_m416` |
+| `vit_metric` | `wfec_vit_metric` | `cc_k40`, `cc_k512` |
+| `vit_rest` | `wfec_vit`, with `wfec_vit_metric` in RTL | `cc_k40`, `cc_k512` |
+| `vit` | `wfec_vit` whole, from a layout of the unit in one part | `cc_k40`, `cc_k512` |
+| `rest_cd`, `rest_rl`, `rest_ie` | `wfec_top`, with the units of the other parts in RTL | `tc_k40`, `cc_k40` |
+
+`GLS_TESTS` replaces the list. The part's netlist is then simulated alone from x in Icarus with
+every input at zero, and every one-bit output must be known for 64 cycles after reset. Outputs
+of several bits are not checked, and neither are the one-bit payload outputs that a valid or
+done qualifies (`o_wlast`, `o_best_bites`, `o_bite_any`), because they are registers without
+reset.
+
+Every part of `config.mk` can be checked this way. The check is functional only. It runs at zero
+delay without SDF, so it finds faults of synthesis, of the cut and of the netlist edits of the
+layout (buffers, resizing, clock tree, tie cells), but not timing faults, which are left to the
+static timing of `make pnr`. The error tests are not run, because they reach into RTL names by
+hierarchy. The units cut out of a part are built with their RTL's default parameters, so only
+parameters that change a port width are compared with the netlist.
