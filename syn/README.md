@@ -124,7 +124,7 @@ done qualifies (`o_wlast`, `o_best_bites`, `o_bite_any`), because they are regis
 reset.
 
 Every part of `config.mk` can be checked this way. The check is functional only. It runs at zero
-delay without SDF, so it finds faults of synthesis, of the cut and of the netlist edits of the
+delay without SDF, so it can find faults of synthesis, of the cut and of the netlist edits of the
 layout (buffers, resizing, clock tree, tie cells), but not timing faults, which are left to the
 static timing of `make pnr`. The error tests are not run, because they reach into RTL names by
 hierarchy. The units cut out of a part are built with their RTL's default parameters, so only
