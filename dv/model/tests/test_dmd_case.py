@@ -309,6 +309,8 @@ def test_figures_without_the_player_start_fail(built):
 
 def plain(spec):
     """A one-phase case without events, faults or forced outcomes, rung at time 0."""
+    if 'report_queue' in spec:
+        spec = dmd_case.report_queue_spec(spec['report_queue'])
     if 'phases' in spec or spec.get('events') or spec.get('throughput', {}).get('refill'):
         return False
     return all(not ({'desc_fault', 'llr_error', 'expect', 'ring_at', 'pointer', 'raw'} & set(b))
