@@ -133,7 +133,7 @@ make accuracy-dmd  # demodulator model accuracy beside the floating-point receiv
 make synth      # whole engine: synthesis, global placement and slow-corner timing (outside CI)
 make synth-dmd  # the same for the demodulator, or one of its units with DMD_UNIT (outside CI)
 make pnr        # layout per unit: wfec_vit, wfec_siso, the rest at KMAX 2048 (outside CI)
-make gls        # gate-level check of the make synth netlist (outside CI)
+make gls        # gate-level check of the make synth netlist, or of one layout part with GLS_PART (outside CI)
 ```
 
 `.ci/run` runs lint, test, elab, ram-map, coverage, formal and mutants. The
@@ -365,6 +365,20 @@ Demodulator:
   channel), the dispatch queue (depth 24) and the channel slots (depth 30).
   The controller is proved in those two parts, and the report queue and ring
   only by the concurrent assertions of `wfec_dmd_ctrl` in the top-level cases.
+- The acquisition scheduler orders deadlines by a signed 32-bit difference.
+  The specification allows deadlines within 2^31 of one another, but three or
+  more channels spread over that range can then form a cycle with no earliest
+  request. The scheduler's proof assumes deadlines within 2^30. The deadlines
+  that the sample buffer's history allows are far closer, so no case reaches
+  it, but the specification's bound is not yet tightened.
+- `DESC_HEAD` advances when a descriptor read is accepted, before its beats
+  arrive, and the specification lets firmware rewrite a slot once `DESC_HEAD`
+  has passed it. A rewrite in those few cycles could be read by the block.
+  The specification does not yet require firmware to wait for the read's
+  data.
+- The fetch keeps a busy bit for each of the 256 ring slots, and a burst that
+  stays in flight for a whole trip around the ring stops the fetch at its
+  slot even when fewer bursts than the ring size are in flight.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
   overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
   inputs of the burst-level run or accepted as any outcome the specification
