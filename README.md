@@ -368,9 +368,10 @@ Demodulator:
 - The acquisition scheduler orders deadlines by a signed 32-bit difference.
   The specification allows deadlines within 2^31 of one another, but three or
   more channels spread over that range can then form a cycle with no earliest
-  request. The scheduler's proof assumes deadlines within 2^30. The deadlines
-  that the sample buffer's history allows are far closer, so no case reaches
-  it, but the specification's bound is not yet tightened.
+  request. The scheduler's proof assumes deadlines within 2^30. By the sample
+  buffer's history a waiting deadline lies within 512 samples at R = 256
+  (131,072 cycles) of the present, so the cycle cannot arise, but that is an
+  argument, not a proof, and the specification's bound is not yet tightened.
 - `DESC_HEAD` advances when a descriptor read is accepted, before its beats
   arrive, and the specification lets firmware rewrite a slot once `DESC_HEAD`
   has passed it. A rewrite in those few cycles could be read by the block.
