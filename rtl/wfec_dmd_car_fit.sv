@@ -427,7 +427,6 @@ module wfec_dmd_car_fit
         end
       end
 
-      // P += B(j) conj(B(j-1)), one product a cycle
       // P += B(j) conj(B(j-1)), each product added a cycle after it is formed
       F_PAIR: begin
         unique case (step_r)
