@@ -177,16 +177,25 @@ DMD_RESULTS = $(SYN_WORK)/results/ihp-sg13g2/$(DMD_DESIGN)/base
 DMD_REPORTS = $(SYN_WORK)/reports/ihp-sg13g2/$(DMD_DESIGN)/base
 DMD_LOGS = $(SYN_WORK)/logs/ihp-sg13g2/$(DMD_DESIGN)/base
 
+# DMD_STOP=synth ends the run after the synthesized netlist's timing, for a design too large to
+# place in the time at hand; the report then says that placement was not run
+DMD_STOP ?=
+
 synth-dmd: ram-map
 	mkdir -p $(SYN_WORK)
 	$(ORFS_DMD) $(DMD_RESULTS)/1_synth.odb
 	export WFEC_STA_STAGE=synth && $(ORFS_DMD) run RUN_SCRIPT=$(abspath syn/sta.tcl) \
 	  RUN_LOG_NAME_STEM=sta_synth > /dev/null
+ifneq ($(DMD_STOP),synth)
 	$(ORFS_DMD) $(DMD_RESULTS)/3_4_place_resized.odb
 	export WFEC_STA_STAGE=place && $(ORFS_DMD) run RUN_SCRIPT=$(abspath syn/sta.tcl) \
 	  RUN_LOG_NAME_STEM=sta_place > /dev/null
 	$(PYTHON) scripts/synth_report.py --target synth-dmd $(DMD_REPORTS)/synth_stat.txt \
 	  $(DMD_LOGS)/sta_synth.log $(DMD_LOGS)/sta_place.log
+else
+	$(PYTHON) scripts/synth_report.py --target synth-dmd $(DMD_REPORTS)/synth_stat.txt \
+	  $(DMD_LOGS)/sta_synth.log
+endif
 
 # layout runs, one after the other: each unit of PNR_UNITS alone (rest is the engine without
 # wfec_vit and wfec_siso, at a reduced KMAX set in syn/config.mk)

@@ -8,7 +8,8 @@ parser = argparse.ArgumentParser()
 parser.add_argument('--target', default='synth', help='make target that ran the flow')
 parser.add_argument('stat', type=Path, help="yosys cell statistics (synth_stat.txt)")
 parser.add_argument('synth', type=Path, help='sta.tcl log of the synthesized netlist')
-parser.add_argument('place', type=Path, help='sta.tcl log after global placement')
+parser.add_argument('place', type=Path, nargs='?',
+                    help='sta.tcl log after global placement, left out when it was not run')
 args = parser.parse_args()
 stat_path, synth_path, place_path = args.stat, args.synth, args.place
 failed = False
@@ -92,8 +93,13 @@ def timing(path, titles, stage):
 
 synth = timing(synth_path, ('setup, all paths', 'setup, data paths'),
                f'synthesized netlist (make {args.target})')
-place = timing(place_path, ('setup, all paths',),
-               f'after global placement and repair_design, 3_4_place_resized (make {args.target})')
+place_stage = f'after global placement and repair_design, 3_4_place_resized (make {args.target})'
+if place_path is None:
+    print(f'Slow corner, {place_stage}: not run')
+    print()
+    place = {}
+else:
+    place = timing(place_path, ('setup, all paths',), place_stage)
 
 # cells and area per module, as yosys reports them after hierarchical synthesis
 stat = stat_path.read_text() if stat_path.exists() else ''

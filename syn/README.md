@@ -65,8 +65,9 @@ repair (`3_4_place_resized`), and every net with over 500 loads.
 built from `rtl/wfec_dmd.f` with the engine's platform, SRAM macros, constraints, corners and hold
 margin. With `DMD_UNIT` set (for example `make synth-dmd DMD_UNIT=acq`) it builds that unit
 alone, flattened. Its report then has one row for the unit, followed by the endpoint counts and
-worst slacks of each submodule instance and of the unit's own registers (`top`). Both targets take
-`NUM_CORES`.
+worst slacks of each submodule instance and of the unit's own registers (`top`). With
+`DMD_STOP=synth` the run ends after the timing of the synthesized netlist, and the report says that
+placement was not run. Both targets take `NUM_CORES`.
 
 `make gls` flattens the netlist of `make synth` with the cells' Liberty functions and runs the
 top-level tests `tc_k40` and `cc_k40` on it in Verilator with the PDK's SRAM models. The error
