@@ -27,6 +27,7 @@ module wfec_dmd_ddc
   logic signed [SMP_W-1:0] smp_q_r;
   logic [CHANNELS-1:0] take_r;
   logic [CHANNELS-1:0][NCO_W-1:0] nco_r;
+  logic [CHANNELS-1:0][GAIN_W-1:0] gain_r;
   logic [CHANNELS-1:0] enable_r;
   logic [CHANNELS-1:0] restart;
 
@@ -66,10 +67,13 @@ module wfec_dmd_ddc
     end
   end
 
+  // The gain is registered ahead of the lanes' shift and multiplier, which it fed straight from
+  // the register file. It only changes while its channel is disabled.
   always_ff @(posedge i_clk) begin
     smp_i_r <= i_smp_i;
     smp_q_r <= i_smp_q;
     nco_r   <= i_ch_nco;
+    gain_r  <= i_ch_gain;
   end
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_lane
@@ -83,7 +87,7 @@ module wfec_dmd_ddc
         .i_smp_q  (smp_q_r),
         .i_nco    (nco_r[c]),
         .i_r      (i_ch_r[c]),
-        .i_gain   (i_ch_gain[c]),
+        .i_gain   (gain_r[c]),
         .o_valid  (lane_valid[c]),
         .o_smp    (lane_smp[c])
     );
