@@ -45,6 +45,10 @@ module wfec_dmd_trk_fetch
   logic [CHANNELS-1:0][COUNT_W-1:0] out_r, out_nxt;
   lead_t [CHANNELS-1:0] ask_lead;
   lead_t [CHANNELS-1:0] got_lead;
+  logic [CHANNELS-1:0] run_r;
+  logic [CHANNELS-1:0] asked_r;
+  logic [CHANNELS-1:0] written_r;
+  logic [CHANNELS-1:0] written_next_r;
 
   // requests
   ch_mask_t want;
@@ -69,17 +73,40 @@ module wfec_dmd_trk_fetch
   // first position.
   assign run = i_track & live_r;
 
-  // next word of each channel, once it is written and at most TRK_AHEAD words ahead
-  always_comb begin
+  // The written test is registered for the word asked and the one after it, because the
+  // comparison with the write index ahead of the pick and the ask counter did not fit a cycle.
+  // The write index it uses is a cycle old, which only delays a request, and a channel whose ask
+  // word was reloaded in the last cycle waits one cycle.
+  always_ff @(posedge i_clk) begin
     for (int c = 0; c < CHANNELS; c++) begin
       logic signed [SIDX_W-1:0] written;
       written = i_wr_idx[c] - {ask_r[c], TRK_LANE_W'(0)};
+      written_r[c] <= written >= $signed(SIDX_W'(SBUF_GROUP));
+      written_next_r[c] <= written >= $signed(SIDX_W'(2 * SBUF_GROUP));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r   <= '0;
+      asked_r <= '0;
+    end else begin
+      run_r <= run;
+      for (int c = 0; c < CHANNELS; c++) begin
+        asked_r[c] <= accept && (32'(req_ch) == c);
+      end
+    end
+  end
+
+  // next word of each channel, once it is written and at most TRK_AHEAD words ahead
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
       // Both leads stay within 0 to TRK_AHEAD (asserted below), so the low bits of the word
       // numbers give them exactly and keep the start decision short.
       ask_lead[c] = LEAD_W'(ask_r[c]) - LEAD_W'(i_word[c]);
       got_lead[c] = LEAD_W'(got_r[c]) - LEAD_W'(i_word[c]);
-      want[c] = run[c] && !i_stop[c] && (ask_lead[c] < AHEAD_LEAD) &&
-          (written >= $signed(SIDX_W'(SBUF_GROUP)));
+      want[c] = run[c] && run_r[c] && !i_stop[c] && (ask_lead[c] < AHEAD_LEAD) &&
+          (asked_r[c] ? written_next_r[c] : written_r[c]);
     end
     pick_any = 1'b0;
     pick_ch  = '0;
