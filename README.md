@@ -168,16 +168,16 @@ The demodulator's figures, against the targets of its plan:
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| every burst of the top-level cases against the bit-exact model, every LLR byte and report field | bit exact | 28 of 28 cases pass | `make test` (`dv/run_dmd_tests.py`) |
+| every burst of the top-level cases against the bit-exact model, every LLR byte and report field | bit exact | 34 of 34 cases pass | `make test` (`dv/run_dmd_tests.py`) |
 | eight channels at R = 8 and four at R = 4, every input cycle valid, back-to-back bursts (4-symbol guards, 64-symbol UWs, 64 to 2,048 data symbols), AXI latency 20, 200,000 cycles | no overrun, no late burst, no lost sample, bit exact | met: 41 and 47 bursts bit exact, no late burst or overrun, `TIME_LO` 200,000 | `make test` (`dmd_throughput_r8`, `dmd_throughput_r4`) |
-| report latency from the input sample that ends the last data symbol, every burst of both throughput cases | 16 symbol periods plus 8,000 cycles | 1,043 cycles at R = 8, 1,181 cycles at R = 4 (worst) | `make test` (same cases) |
+| report latency from the input sample that ends the last data symbol, every burst of both throughput cases | 16 symbol periods plus 8,000 cycles | 1,049 cycles at R = 8, 1,182 cycles at R = 4 (worst) | `make test` (same cases) |
 | history at the mix of the design review (one channel at R = 4, seven at R = 28, windows closing together) | no overrun | met, 24 bursts bit exact; the bound for every mix is in Sample buffer of `doc/dmd_interface.rst` | `make test` (`dmd_history_mix`) |
 | acquisition of a 64-symbol UW with W = 8 | at most 384 cycles | 324 cycles (328 with read backpressure) | `make test` (`dv/unit/dmd_acq`) |
 | recovery after a bus error, parity error, illegal parameters or abort, to the report | within 2,000 cycles | 31 cycles at most; the watchdog at most 58; not measurable at the ports for an overrun and for the report buffer's parity (a halt) | `make test` (`dmd_err_*`, `dmd_abort_illegal`) |
 | UW detection, 64-symbol UW, W = 8, Es/N0 -1 dB, impairments of the plan, 10,000 bursts and 10,000 noise windows | at most 1e-3 missed and 1e-3 false, starts within half a symbol | 6 missed (6.0e-4), 3 false (3.0e-4), worst start 0.239 symbol; floating point 4 and 6 | `make accuracy-dmd` |
 | carrier slips, 2,487 data symbols, pilot blocks of 8 every 120, Es/N0 -0.43 dB, 10,000 bursts | at most 1e-3 of bursts | 3 (3.0e-4), rms phase error 6.3 degrees; floating point 3 | `make accuracy-dmd` |
 | coded loss into the turbo model, K = 1658, rate 1/3, 8 iterations, 1,000 frames a point, against ideal LLRs at FER 1e-2 | at most 0.5 dB, and at most 0.2 dB more with both neighbours 10 dB stronger at 1.4 Rs | 0.246 dB; with neighbours -0.038 dB more (within the spread of the two crossings); floating point 0.230 dB and +0.049 dB | `make accuracy-dmd` |
-| demodulator alone, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | not measured for the whole block: its first synthesis stopped in technology mapping when the session's runs ended. `wfec_dmd_acq` alone: 178,272 cells after synthesis (94,082 of them synthesis buffers), 9,038 flops, -3.571 ns on the synthesized netlist, -0.535 ns after global placement and repair (TNS -0.562 ns) on a correlator path that has since been registered and not timed again | `make synth-dmd` (`DMD_UNIT=acq`) |
+| demodulator alone, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | not met, and not measured for the whole block, which has not been synthesized. Units alone (cells after synthesis with its buffers, flops, area, worst setup slack on the synthesized netlist, then after global placement and repair): `wfec_dmd_acq` 179,629 cells, 9,102 flops, 2.00 mm2, -3.576 ns, +0.160 ns; `wfec_dmd_mf` 238,059 cells, 12,755 flops, 2.67 mm2, -46.134 ns, +0.019 ns; `wfec_dmd_ddc` 375,390 cells, 15,962 flops, 3.93 mm2, -7.857 ns, -0.235 ns; `wfec_dmd_trk` 143,052 cells, 10,954 flops, 1.75 mm2, -4.857 ns, -8.801 ns; `wfec_dmd_car` 169,399 cells, 8,377 flops, 12 SRAM macros, 3.69 mm2, -90.995 ns, -1.590 ns (TNS -1,377.624 ns). The failing paths of `ddc` and `trk` have been changed since and not timed again, and those of `car` are open (known issues) | `make synth-dmd DMD_UNIT=<unit> NUM_CORES=2` |
 
 The turbo accuracy run quantizes channel LLRs as round(clip(4 x 2y/sigma^2,
 -31, 31)). The same scaling feeds every test case. The accuracy figures were
@@ -291,10 +291,33 @@ is a known data corruption or hang.
 
 Demodulator:
 
-- Timing of the demodulator is not closed. `make synth-dmd` has timed the
-  acquisition unit alone (-0.535 ns after placement and repair, on a path that
-  has since been registered and not timed again). The whole block and the
-  other units alone have not finished a run, and there is no layout.
+- Timing of the demodulator is not closed, and there is no layout. `make
+  synth-dmd` has not run on the whole block, and `wfec_dmd_sbuf`,
+  `wfec_dmd_demap`, `wfec_dmd_ctrl` and `wfec_dmd_dma` have not run alone. A
+  unit alone is timed against the engine's port delays (3.0 ns in and out),
+  which makes its paths from and to ports pessimistic. Those paths are judged
+  only in a whole-block run. The flop-to-flop figures below come from
+  `report_checks -from [all_registers] -to [all_registers]`, run by hand on
+  the `3_4_place_resized` netlist of the same `make synth-dmd` run.
+  `wfec_dmd_acq` and `wfec_dmd_mf` meet timing after placement, by +0.160 ns
+  (deadline inputs to the scheduler's order bits) and +0.019 ns (coefficient
+  register to a filter product). `wfec_dmd_ddc` failed by -0.235 ns (TNS
+  -1.948 ns, 18 endpoints) on paths from the gain input through the gain shift
+  and the mantissa product, and the gain is now registered ahead of the lanes.
+  Its worst path from flop to flop was +0.462 ns (a mixer product).
+  `wfec_dmd_trk` failed by -8.801 ns (TNS -2,306.631 ns) on paths through the
+  fetch from the write-index inputs to the read-request outputs, and its worst
+  path from flop to flop was -4.613 ns, from the fetch's ask counter through
+  the 32-bit written test, the pick and the accept back to the counter. That
+  test now comes from a register. Neither change has been timed again. The
+  tracker's read request still goes from its pick to the sample buffer's
+  history test without a register, which only a whole-block run can time.
+  `wfec_dmd_car` fails by -1.590 ns (TNS -1,377.624 ns, 1,203 endpoints),
+  worst from the stop input into the output stage's state queues. From flop to
+  flop it fails by -0.494 ns in the fit, where the products of a cycle are
+  formed behind the channel multiplexers of the fit state (lead, pair,
+  frequency and slope products, -0.494 to -0.019 ns), and by -0.056 ns in the
+  input stage's UW correlation term. These paths are not yet fixed.
 - The UW detection count meets its limit (6 missed in 10,000 bursts) but
   10,000 bursts cannot show a rate below 1e-3 at 95 % confidence (upper bound
   1.18e-3). The threshold for 32- and 48-symbol UWs comes from short runs
