@@ -67,8 +67,10 @@ unit                job
 Front end
 ---------
 
-``wfec_dmd_ddc`` registers the input sample, the NCO words and a take flag
-per channel (enabled in a cycle with ``i_smp_valid``) once for all lanes.
+``wfec_dmd_ddc`` registers the input sample, the NCO words, each channel's
+gain and a take flag per channel (enabled in a cycle with ``i_smp_valid``)
+once for all lanes. The gain register adds no visible delay, because
+``CH_GAIN`` must not be written while its channel is enabled.
 Each channel then has its own ``wfec_dmd_ddc_lane`` and its own
 ``wfec_fifo`` queue of ``DDC_QUEUE_DEPTH`` entries. No arithmetic is shared
 between channels.
@@ -343,9 +345,11 @@ update the new position's integer part is ``hold_idx``.
 
 ``wfec_dmd_trk_fetch`` keeps a cache of ``TRK_CACHE_WORDS`` words per channel,
 with word ``w`` in slot ``w mod 4``, an ask pointer, a got pointer and a count
-of reads in flight. A channel in its second tracking cycle or later requests
+of reads in flight. A channel in its third tracking cycle or later requests
 its next word once the word is in the history and less than ``TRK_AHEAD``
-words ahead of the symbol's first word. Requests are chosen round robin, and a
+words ahead of the symbol's first word. Whether the asked word and the next
+one are already written is registered, from a write index one cycle old, so
+a channel whose ask word was just reloaded waits one cycle. Requests are chosen round robin, and a
 request that is not accepted stays on the port unchanged. A four-entry tag
 FIFO routes each response to its channel. A channel is ready for a symbol
 when both of its words are in the cache.
@@ -917,7 +921,10 @@ array                         bits                     reason
 ============================  =======================  ==========================
 
 The same pass lists the constant tables as ROMs, which map to logic (Constant
-tables). It counts 50,271 flip-flop bits in registers outside the memories.
+tables). It counted 50,271 flip-flop bits in registers outside the memories
+before the gain register of the front end (128 bits), the tracker fetch's
+written flags (32 bits), the fetch's ring slot bits (256 bits) and the
+demapper's stale counts were added, and has not been run again since.
 
 Reset
 -----
