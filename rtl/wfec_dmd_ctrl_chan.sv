@@ -162,6 +162,13 @@ module wfec_dmd_ctrl_chan
             slot_nxt[s].wdog = '0;
             slot_nxt[s].settle = SETTLE_W'(SETTLE);
             stop_nxt = 1'b1;
+          end else if (abort_me && o_arm) begin
+            // arm is still high, so the tracker may take the burst up now and pulse armed in
+            // the next cycle. The stop lands in that cycle, and the report waits for it.
+            slot_nxt[s] = fail(slot_r[s], ST_ABORT, 8'd1);
+            slot_nxt[s].state = SLOT_WRITE;
+            slot_nxt[s].settle = SETTLE_W'(SETTLE);
+            stop_nxt = 1'b1;
           end else if (abort_me || !i_ch_enable) begin
             slot_nxt[s] = fail(slot_r[s], ST_ABORT, 8'd1);
             slot_nxt[s].state = SLOT_DONE;
@@ -255,7 +262,7 @@ module wfec_dmd_ctrl_chan
 
     if (i_flush) begin
       for (int s = 0; s < SLOTS; s++) slot_nxt[s] = '0;
-      stop_nxt = have_run;
+      stop_nxt = have_run || o_arm;
     end
   end
 
@@ -324,11 +331,21 @@ module wfec_dmd_ctrl_chan
   assign unused_resp = i_wr_resp.ch;
 
 `ifndef SYNTHESIS
+  logic abort_pending;
+  logic [TAG_W-1:0] pending_tag_r;
+  assign abort_pending = i_abort_valid && i_abort_tag == o_pending.tag;
+  always_ff @(posedge i_clk) pending_tag_r <= o_pending.tag;
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(is_pending) <= 1);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(is_run) <= 1);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dispatch |-> o_slot_free);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_armed |-> o_arm);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_late |-> o_arm);
+  // armed and late answer arm of the cycle before, and a burst withdrawn then meets a stop
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_armed |-> $past(o_arm));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_late |-> $past(o_arm));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_armed |-> is_pending != '0 || o_stop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_armed && !o_stop && !i_flush && i_ch_enable && !abort_pending |=>
+                   o_active_valid && o_active.tag == pending_tag_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_wr_resp_valid && !i_halted |-> slot_r[resp_slot].outstanding != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_llr_take && !i_halted |-> have_run ||
