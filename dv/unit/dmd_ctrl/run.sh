@@ -24,6 +24,22 @@ verilator --binary --timing --assert -j 2 -Wno-fatal "${flags[@]}" --top-module 
 "${build}/obj/Vtb_wfec_dmd_ctrl" "${plusargs[@]}" | tee "${build}/run.log"
 grep -q "dmd_ctrl unit test PASSED" "${build}/run.log"
 
+# the variants with the abort one cycle before armed and the disable in the cycle of armed run
+# alone, because their bursts take the ring indices of the main run's. Under coverage they are
+# left out, because their runs would replace the main run's data file.
+for name in armed_before disable_armed; do
+  if [ -n "${WFEC_COVERAGE:-}" ]; then
+    echo "SKIP ${name}: not run under coverage"
+  elif "${build}/obj/Vtb_wfec_dmd_ctrl" "+${name}" >"${build}/${name}.log" 2>&1 &&
+    grep -q "dmd_ctrl unit test PASSED" "${build}/${name}.log"; then
+    echo "PASS ${name}: $(grep -m 1 "PASSED" "${build}/${name}.log")"
+  else
+    cat "${build}/${name}.log"
+    echo "FAIL ${name}"
+    exit 1
+  fi
+done
+
 # each listed case runs alone and may fail without failing the test. Under coverage they are
 # left out, because their runs would replace the main run's data file.
 known="${root}/dv/unit/dmd_ctrl/known_failures.txt"

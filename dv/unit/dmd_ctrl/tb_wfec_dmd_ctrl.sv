@@ -327,7 +327,8 @@ module tb_wfec_dmd_ctrl;
     end
   end
 
-  // tracker stand-in: arms a channel's pending burst when the test allows it
+  // tracker stand-in: arms a channel's pending burst when the test allows it, one cycle after
+  // the cycle in which it saw the burst with arm high
   int arm_tag[CHANNELS];
   int armed_count[CHANNELS];
   logic [TB_W-1:0] enable_time;
@@ -391,19 +392,18 @@ module tb_wfec_dmd_ctrl;
       if (rst_n && arm[c] && burst.ch == CH_W'(c) && burst.tag < TAGS) begin
         if (presented[burst.tag] == 0) check_placement(int'(burst.tag));
         presented[burst.tag]++;
-        if (arm_tag[c] == int'(burst.tag)) begin
-          armed[c] = 1'b1;
-          armed_count[c]++;
-          armed_cycle[c] = cycle;
-          tracker_tag[c] = int'(burst.tag);
-          arm_tag[c] = -1;
-        end
       end
 
       // pending slot
       if (!rst_n || !arm[c]) slot_tag[c] = -1;
       else if (burst.ch == CH_W'(c)) slot_tag[c] = int'(burst.tag);
       ready_tag[c] = (arm[c] && !stop[c] && tracker_tag[c] < 0) ? slot_tag[c] : -1;
+
+      // an untimed take-up of the burst that the test allows, as soon as the tracker can
+      if (rst_n && arm_tag[c] >= 0 && ready_tag[c] == arm_tag[c]) begin
+        take_cycle[c] = cycle + 1;
+        arm_tag[c] = -1;
+      end
 
       // a stop in the cycle of armed applies to the new burst
       if (rst_n && stop[c]) begin
@@ -539,7 +539,10 @@ module tb_wfec_dmd_ctrl;
 
   // an ABORT, or a fall of channel 5's enable, offset cycles after the cycle of armed[5] for the
   // channel's pending burst. Two cycles before, the tracker sees arm[5] low in time and never
-  // takes the burst up.
+  // takes the burst up. One cycle before, it takes the burst up while arm[5] is still high, and
+  // the stop in the cycle of armed[5] ends it. An ABORT of the pending burst is answered by a
+  // stop in the next cycle whenever arm[5] was high, and an abort before armed reports the burst
+  // as pending.
   task automatic race_armed(input int tag, input int offset, input logic by_disable);
     int limit;
     int cause;
@@ -579,8 +582,7 @@ module tb_wfec_dmd_ctrl;
 
     wait_report(tag);
     check_report(tag, 5, 5, offset < 0 ? 1 : 2, none);
-    if (offset >= 0)
-      expect_eq($sformatf("stop after the abort of %0d", tag), first_stop[5] - cause, 1);
+    expect_eq($sformatf("stop after the abort of %0d", tag), first_stop[5] - cause, 1);
 
     // a burst that the tracker still runs goes on to its acquisition and its llrs
     repeat (20) @(negedge clk);
@@ -873,7 +875,7 @@ module tb_wfec_dmd_ctrl;
     enable_time = now;
 
     // abort or disable timed against armed, each followed by a burst that runs normally. The
-    // plusargs select the abort and the fall of the enable one cycle earlier, which fail.
+    // plusargs select the abort and the fall of the enable one cycle earlier, run alone.
     race_armed(TAG_BEFORE, $test$plusargs("armed_before") ? -1 : -2, 1'b0);
     normal_burst(TAG_BEFORE + 1);
     race_armed(TAG_SAME, 0, 1'b0);
