@@ -95,7 +95,10 @@ module wfec_dmd_ctrl_chan_fv
     if (i_dispatch) assume (slot_free && !live_r[i_tag]);
   end
 
-  // tracker, acquisition and carrier as the specification requires of them
+  // tracker, acquisition and carrier as the specification requires of them. The tracker takes
+  // the pending burst up in a cycle with arm high and stop low, and answers in the next cycle.
+  logic take_r;
+  logic [TAG_W-1:0] take_tag_r;
   logic run_r, acq_wait_r, offer_r;
   logic [1:0] quiet_r;
   logic [TAG_W-1:0] run_tag_r;
@@ -103,7 +106,7 @@ module wfec_dmd_ctrl_chan_fv
   logic [2:0] outstanding_r;
 
   always_comb begin
-    if (i_armed || i_late) assume (arm && quiet_r == '0);
+    if (i_armed || i_late) assume (take_r);
     assume (!(i_armed && i_late));
     if (i_acq_done) assume (acq_wait_r && !stop);
     if (offer_r) assume (i_llr_offer);
@@ -113,6 +116,11 @@ module wfec_dmd_ctrl_chan_fv
     if (i_wr_resp_valid) assume (outstanding_r != '0);
     if (outstanding_r != '0 && resp_wait_r >= AGE_W'(LATENCY - 1)) assume (i_wr_resp_valid);
     if (rpt_valid && rpt_wait_r >= AGE_W'(LATENCY - 1)) assume (i_rpt_ready);
+  end
+
+  always_ff @(posedge i_clk) begin
+    take_r <= rst_n && arm && !stop && quiet_r == '0 && !i_armed && !i_late;
+    take_tag_r <= pending.tag;
   end
 
   always_ff @(posedge i_clk) begin
@@ -131,7 +139,7 @@ module wfec_dmd_ctrl_chan_fv
       if (i_armed) begin
         run_r <= 1'b1;
         acq_wait_r <= 1'b1;
-        run_tag_r <= pending.tag;
+        run_tag_r <= take_tag_r;
       end
       if (i_acq_done) acq_wait_r <= 1'b0;
       if (stop || (i_llr_take && i_llr_take_last)) begin
@@ -153,22 +161,26 @@ module wfec_dmd_ctrl_chan_fv
   logic [RING-1:0] pending_abort_r;
   logic [RING-1:0][AGE_W-1:0] pending_age_r;
 
-  logic abort_run_r, abort_armed_r;
-  logic [RING-1:0] armed_tag_r;
+  logic abort_run_r, abort_armed_r, withdrawn_r;
+  logic [RING-1:0] armed_tag_r, withdrawn_tag_r;
 
   assign report = rpt_valid && i_rpt_ready;
 
-  // the tracker runs a burst from the cycle of its armed pulse
+  // the tracker runs a burst from the cycle of its armed pulse. An abort while arm is high
+  // withdraws the burst, which the tracker may still have taken up in that cycle. A fall of the
+  // enable lowers arm in its own cycle, so only an abort can come one cycle before armed.
   always_ff @(posedge i_clk) begin
     abort_armed_r <= rst_n && i_armed && !stop &&
-                     (!i_ch_enable || i_abort_valid && i_abort_tag == pending.tag);
+                     (!i_ch_enable || i_abort_valid && i_abort_tag == take_tag_r);
     abort_run_r <= rst_n && i_abort_valid && run_r && !stop && i_abort_tag == run_tag_r;
+    withdrawn_r <= rst_n && arm && (!i_ch_enable || i_abort_valid && i_abort_tag == pending.tag);
   end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       live_r <= '0;
       armed_tag_r <= '0;
+      withdrawn_tag_r <= '0;
       ran_count_r <= '0;
       pending_abort_r <= '0;
       pending_age_r <= '0;
@@ -179,8 +191,8 @@ module wfec_dmd_ctrl_chan_fv
         ran_r[0] <= ran_r[1];
         count = count - 2'd1;
       end
-      if (i_armed) begin
-        ran_r[count[0]] <= pending.tag;
+      if (i_armed && !withdrawn_r) begin
+        ran_r[count[0]] <= take_tag_r;
         count = count + 2'd1;
       end
       ran_count_r <= count;
@@ -196,8 +208,10 @@ module wfec_dmd_ctrl_chan_fv
       if (i_dispatch) begin
         live_r[i_tag] <= 1'b1;
         armed_tag_r[i_tag] <= 1'b0;
+        withdrawn_tag_r[i_tag] <= 1'b0;
       end
-      if (i_armed) armed_tag_r[pending.tag] <= 1'b1;
+      if (i_armed && !withdrawn_r) armed_tag_r[take_tag_r] <= 1'b1;
+      if (i_armed && withdrawn_r) withdrawn_tag_r[take_tag_r] <= 1'b1;
       if (report) begin
         live_r[rpt.tag] <= 1'b0;
         pending_abort_r[rpt.tag] <= 1'b0;
@@ -214,8 +228,57 @@ module wfec_dmd_ctrl_chan_fv
       // report handshake's own wait
       if (abort_run_r || abort_armed_r) assert (stop);
       if (report && armed_tag_r[rpt.tag] && rpt.status == ST_ABORT) assert (rpt.detail == 8'd2);
+
+      // a burst withdrawn in the cycle before its armed is stopped in the cycle of armed and
+      // reported as pending, and the tracker runs no burst that the channel does not run
+      if (i_armed && withdrawn_r) assert (stop);
+      if (report && withdrawn_tag_r[rpt.tag]) assert (rpt.status == ST_ABORT && rpt.detail == 8'd1);
+      if (run_r && !stop) assert (active_valid && active.tag == run_tag_r);
       for (int t = 0; t < RING; t++) begin
         if (pending_abort_r[t]) assert (pending_age_r[t] < AGE_W'(2 * LATENCY + 2));
+      end
+    end
+  end
+
+  // every request belongs to the burst that the tracker ran when it was offered, and no request
+  // of a burst is taken or answered after its report
+  logic [3:0][TAG_W-1:0] req_tag_r;
+  logic [2:0] req_count_r;
+  logic [RING-1:0] reported_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      req_count_r <= '0;
+      reported_r  <= '0;
+    end else begin
+      logic [3:0][TAG_W-1:0] tags;
+      logic [2:0] count;
+      tags  = req_tag_r;
+      count = req_count_r;
+      if (i_wr_resp_valid) begin
+        tags  = {tags[3], tags[3:1]};
+        count = count - 3'd1;
+      end
+      if (i_llr_take) begin
+        tags[count[1:0]] = run_tag_r;
+        count = count + 3'd1;
+      end
+      req_tag_r   <= tags;
+      req_count_r <= count;
+
+      if (i_dispatch) reported_r[i_tag] <= 1'b0;
+      if (report) reported_r[rpt.tag] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      if (i_llr_take) assert (!reported_r[run_tag_r]);
+      if (i_wr_resp_valid) assert (!reported_r[req_tag_r[0]]);
+      if (report) begin
+        for (int k = 0; k < 4; k++) begin
+          if (3'(k) < req_count_r) assert (req_tag_r[k] != rpt.tag);
+        end
       end
     end
   end
@@ -238,6 +301,7 @@ module wfec_dmd_ctrl_chan_fv
       cover (report && rpt.status == ST_ABORT && rpt.detail == 8'd1);
       cover (report && rpt.status == ST_ABORT && rpt.detail == 8'd2 && rpt.llr_bytes != '0);
       cover (abort_armed_r);
+      cover (report && withdrawn_tag_r[rpt.tag]);
     end
   end
 
