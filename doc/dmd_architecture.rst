@@ -599,7 +599,10 @@ bursts of all channels take turns on the shared ``burst`` bus. ``active`` is
 the running slot's burst. The first failing cause in the rank order of
 (Accesses that meet) is kept. A running burst that fails raises ``stop`` in
 the next cycle, and its slot settles as (Errors, abort and watchdog) requires
-before the channel arms again. LLR requests count against the running slot, or
+before the channel arms again. An abort of the pending burst while ``arm`` is
+high takes the same path with detail 1, because the tracker may take the burst
+up in that cycle and pulse ``armed`` with the stop. A halt also raises ``stop``
+when ``arm`` is high. LLR requests count against the running slot, or
 against the slot that is settling. Responses belong to the older slot that
 has requests outstanding. A younger burst that ran reports after the older.
 
@@ -803,7 +806,8 @@ module                   holds
                          remainder below ``R``
 ``wfec_dmd_ctrl_chan``   one pending and one running slot at most, dispatch
                          only into a free slot, ``armed`` and ``late`` only
-                         while armed, responses and takes owned by a slot,
+                         after ``arm``, an ``armed`` burst running or met by
+                         ``stop``, responses and takes owned by a slot,
                          report held while refused
 ``wfec_dmd_ctrl_rpt``    one source taken a cycle, responses only for a write
                          out, write held while refused, a waiting source taken

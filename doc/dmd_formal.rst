@@ -10,8 +10,13 @@ promises with immediate assertions. The sizes are reduced through defines of
 also written as a concurrent assertion at the end of its unit, or in
 ``wfec_dmd_ctrl`` for the properties of the controller as a whole, and these
 run in every demodulator top-level test. The exceptions are the two bounds of
-the channel-slot proof, which count the harness's own response times, and the
-invariants that only help the induction of the demapper proof.
+the channel-slot proof, which count the harness's own response times, its
+checks of LLR requests against reports and of the detail of a burst withdrawn
+before ``armed``, which follow the harness's own record of the tracker's
+bursts, and the invariants that only help the induction of the demapper proof.
+In simulation the slot assertions that every take belongs to a running or
+settling slot and every response to a slot with requests outstanding stand in
+for the request checks.
 
 ``make formal`` runs the default tasks of every ``.sby`` file and requires
 ``DONE (PASS`` from each. The tasks that show a known fault are not default
@@ -31,7 +36,7 @@ proof                       method and depth      sizes            time
                             at depth 4
 ``formal/dmd_ctrl_fetch``   bounded, depth 24     two channels,    159 s
                                                   ring of four
-``formal/dmd_ctrl_chan``    bounded, depth 30     one channel,     98 s
+``formal/dmd_ctrl_chan``    bounded, depth 30     one channel,     580 s
                                                   ring of four
 ==========================  ====================  ===============  ==========
 
@@ -118,8 +123,18 @@ stops it in the next cycle, that an aborted pending burst is reported within 8
 cycles, and that a slot without a burst running or armed is reported within 16
 cycles. An ``ABORT`` or a disable in the cycle of ``armed`` finds the burst
 running, so it is stopped in the next cycle, and an aborted burst that was
-armed is reported with detail 2. Requests, write responses and the report handshake each complete
-within three cycles, and the watchdog is off.
+armed is reported with detail 2. An ``ABORT`` in the cycle before ``armed``
+meets a ``stop`` in the cycle of ``armed`` and gives detail 1. The tracker
+never runs a burst without a stop unless the channel presents it as active,
+and no LLR request of a burst is taken or answered after its report, nor is
+one outstanding at the report. The harness's tracker takes the pending burst
+up in a cycle with ``arm`` high and ``stop`` low and answers in the next
+cycle, as Arming in the specification requires, and the ``ABORT`` and the
+enable are free in every cycle, the one before ``armed`` included. A disable
+lowers ``arm`` in its own cycle and therefore cannot come one cycle before
+``armed``. Requests, write responses and the report handshake each complete
+within three cycles, and the watchdog is off. The checks of responses against
+reports take most of the proof's time.
 
 The report queue and ring (``wfec_dmd_ctrl_rpt``) are not part of either
 proof. The assertions in ``wfec_dmd_ctrl`` check the whole path in simulation:

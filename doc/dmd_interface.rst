@@ -1179,6 +1179,13 @@ one cycle after the cycle in which the conditions held, so a ``stop[c]`` in
 the cycle of ``armed[c]`` applies to the new burst. The active burst also
 copies ``LOOP_GAIN``, which it uses to its end.
 
+Because the pulse answers ``arm[c]`` of the cycle before, ``armed[c]`` can
+come in a cycle in which ``arm[c]`` is already low. A burst is withdrawn for
+certain only from the cycle after the one in which ``arm[c]`` is low. A
+controller that withdraws a pending burst while ``arm[c]`` is high therefore
+raises ``stop[c]`` in the next cycle, which ends the burst if ``armed[c]``
+comes with it and is ignored otherwise.
+
 Acquisition request
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1776,9 +1783,12 @@ channel has finished once its outcome is decided (a failed check, a late
 placement, a failed descriptor read or an earlier abort), even while its
 report waits for the report queue. A descriptor in the dispatch queue is
 reported at once with detail 0, or once the last beat of its read has arrived
-if that comes later. A pending burst is reported at once with detail 1. A
-running burst is stopped and drained. A burst in write-out awaits its
-responses. Otherwise ``IRQ_STATUS[2]`` (abort miss) is set in the cycle after
+if that comes later. A pending burst is reported with detail 1, at once if
+``arm[c]`` is low in the cycle of the access. If ``arm[c]`` is high, the
+tracker may take the burst up in that cycle (Arming), so ``stop[c]`` is
+pulsed in the next cycle and the report is queued no earlier than two cycles
+after the stop. A running burst is stopped and drained. A burst in write-out
+awaits its responses. Otherwise ``IRQ_STATUS[2]`` (abort miss) is set in the cycle after
 the access, so a read that follows the write sees it, and no burst changes.
 Because bursts in flight never exceed the ring size, at most one burst
 matches. A burst that already has an error keeps its status.
@@ -1807,7 +1817,8 @@ queue (the latter is not written). Either halts the block with cause 1
 (``FATAL_ADDR`` is the report's address). In the cycle after the cause,
 ``STATUS.halted`` and ``IRQ_STATUS[1]`` are set and ``FATAL_INFO`` takes the
 cause and the current ``DESC_HEAD``. The block then stops fetching, stops
-every running burst, drops every fetched descriptor, slot and queued report,
+every running burst and every pending burst whose ``arm[c]`` is high (Arming),
+drops every fetched descriptor, slot and queued report,
 and waits for its outstanding reads and writes, with ``STATUS.busy`` set.
 When drained it sets ``FATAL_INFO[16:8]`` to ``RPT_TAIL`` and is no longer
 busy. No report is written after the halt. A burst without a report written
@@ -1874,6 +1885,15 @@ Accesses that meet
   and an error of the same burst in one cycle give the error.
 * Several causes of one burst in one cycle are ranked: bus error, parity
   error, overrun, watchdog, abort, no UW.
+* An ``ABORT`` write or a fall of ``CH_ENABLE`` in the cycle of ``armed[c]``
+  for the burst finds it running. ``stop[c]`` follows in the next cycle and
+  the burst is reported with detail 2 after its drain.
+* An ``ABORT`` write in the cycle before ``armed[c]`` for the burst finds it
+  pending, with ``arm[c]`` still high. The burst is reported with detail 1.
+  ``stop[c]`` in the cycle after the write (the cycle of ``armed[c]``) ends
+  it in the tracker, so it never forms an LLR write request, and its report
+  is queued only after that stop. A fall of ``CH_ENABLE`` lowers ``arm[c]``
+  in its own cycle, so it cannot precede ``armed[c]`` by one cycle.
 * A ``CH_ENABLE`` write is seen by the checks from the next cycle on. A
   descriptor checked in the cycle of a write that disables its channel passes
   check 2 and is then aborted (status 5, detail 0) before dispatch.
