@@ -36,7 +36,7 @@ proof                       method and depth      sizes            time
                             at depth 4
 ``formal/dmd_ctrl_fetch``   bounded, depth 24     two channels,    159 s
                                                   ring of four
-``formal/dmd_ctrl_chan``    bounded, depth 30     one channel,     580 s
+``formal/dmd_ctrl_chan``    bounded, depth 30     one channel,     513 s
                                                   ring of four
 ==========================  ====================  ===============  ==========
 
