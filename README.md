@@ -184,13 +184,13 @@ The demodulator's figures, against the targets of its plan:
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| every burst of the top-level cases against the bit-exact model, every LLR byte and report field | bit exact | 37 of 37 cases pass | `make test` (`dv/run_dmd_tests.py`) |
+| every burst of the top-level cases against the bit-exact model, every LLR byte and report field | bit exact | 44 of 44 cases pass | `make test` (`dv/run_dmd_tests.py`) |
 | eight channels at R = 8 and four at R = 4, every input cycle valid, back-to-back bursts (4-symbol guards, 64-symbol UWs, 64 to 2,048 data symbols), AXI latency 20, 200,000 cycles | no overrun, no late burst, no lost sample, bit exact | met: 41 and 47 bursts bit exact, no late burst or overrun, `TIME_LO` 200,000 | `make test` (`dmd_throughput_r8`, `dmd_throughput_r4`) |
 | the acquisition budget's mix: four channels at R = 4, every input cycle valid, back-to-back bursts of 64 data symbols without pilots (4-symbol guards, 64-symbol UWs, W = 8), AXI latency 20, 200,000 cycles, the descriptor ring refilled while the samples play | no overrun, no late burst, no lost sample, bit exact | met: 368 bursts bit exact (one every 543 cycles on average, against 528 in the budget), no late burst or overrun, `TIME_LO` 200,000 | `make test` (`dmd_throughput_r4_short`) |
-| report latency from the input sample that ends the last data symbol, every burst of the three throughput cases | 16 symbol periods plus 8,000 cycles | 1,043 cycles at R = 8, 1,181 cycles at R = 4, 1,395 cycles at R = 4 with 64 data symbols (worst) | `make test` (same cases) |
+| report latency from the input sample that ends the last data symbol, every burst of the three throughput cases | 16 symbol periods plus 8,000 cycles | 1,051 cycles at R = 8, 1,184 cycles at R = 4, 1,397 cycles at R = 4 with 64 data symbols (worst) | `make test` (same cases) |
 | history at the mix of the design review (one channel at R = 4, seven at R = 28, windows closing together) | no overrun | met, 24 bursts bit exact; the bound for every mix is in Sample buffer of `doc/dmd_interface.rst` | `make test` (`dmd_history_mix`) |
 | acquisition of a 64-symbol UW with W = 8 | at most 384 cycles | 324 cycles (328 with read backpressure) | `make test` (`dv/unit/dmd_acq`) |
-| recovery after a bus error, parity error, illegal parameters or abort, to the report | within 2,000 cycles | 33 cycles at most (an abort of a running burst); at most 58 for the watchdog and 319 for a parity error in the acquisition's samples (upper bounds); not measurable at the ports for an overrun and for the report buffer's parity (a halt) | `make test` (`dmd_err_*`, `dmd_abort_illegal`, `dmd_abort_running_recovery`) |
+| recovery after a bus error, parity error, illegal parameters or abort, to the report | within 2,000 cycles | 35 cycles at most (an abort of a running or acquiring burst); at most 60 for the watchdog and 321 for a parity error in the acquisition's samples (upper bounds); not measurable at the ports for an overrun and for the report buffer's parity (a halt) | `make test` (`dmd_err_*`, `dmd_abort_illegal`, `dmd_abort_running_recovery`) |
 | UW detection, 64-symbol UW, W = 8, Es/N0 -1 dB, impairments of the plan, 10,000 bursts and 10,000 noise windows | at most 1e-3 missed and 1e-3 false, starts within half a symbol | 6 missed (6.0e-4), 3 false (3.0e-4), worst start 0.239 symbol; floating point 4 and 6 | `make accuracy-dmd` |
 | carrier slips, 2,487 data symbols, pilot blocks of 8 every 120, Es/N0 -0.43 dB, 10,000 bursts | at most 1e-3 of bursts | 3 (3.0e-4), rms phase error 6.3 degrees; floating point 3 | `make accuracy-dmd` |
 | carrier slips as above at wider pilot spacings, 2,000 bursts each | none in the plan (its limit of 1e-3 applied to every spacing the descriptor allows) | met at 128 (1 burst); missed at 170, 240, 512 and 1,024, see known issues | `make accuracy-dmd DMD_FIGURE=spacing` |
