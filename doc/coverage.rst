@@ -190,12 +190,11 @@ match one of them exactly.
 Results
 -------
 
-The figures below are from one ``make coverage`` run on this tree, with
-``JOBS=2``, from an empty build folder, in 546 s (165 s of builds, 378 s of
-runs) on a machine shared with other jobs. Every run passed and left data:
-93 engine tests and second-seed runs, 36 demodulator cases and 9 unit scripts.
-The figures change with the RTL and the tests, so the printout of the latest
-run is the reference.
+The figures below are from the ``make coverage`` step of one ``.ci/run`` on
+this tree, on a machine shared with a second CI run and two layout runs, in
+1,216 s. Every run passed and left data, and all 191 functional points were
+hit (142 of the engine, 49 of the demodulator). The figures change with the
+RTL and the tests, so the printout of the latest run is the reference.
 
 ============================  =====  ======  ========  ========
 file                          lines  line %  branches  branch %
@@ -216,32 +215,32 @@ file                          lines  line %  branches  branch %
 ``wfec_dma_wr.sv``               21   100.0        12     100.0
 ``wfec_dma_wrc.sv``              68   100.0        22     100.0
 ``wfec_dmd_acq.sv``              97   100.0        40     100.0
-``wfec_dmd_acq_cordic.sv``       46   100.0        22      95.5
+``wfec_dmd_acq_cordic.sv``       46   100.0        22     100.0
 ``wfec_dmd_acq_corr.sv``        211   100.0        58      98.3
-``wfec_dmd_acq_est.sv``         345    99.4        70      94.3
+``wfec_dmd_acq_est.sv``         345    99.4        70      95.7
 ``wfec_dmd_acq_sched.sv``        19   100.0         8     100.0
 ``wfec_dmd_car_fit.sv``         303    94.4        62      96.8
 ``wfec_dmd_car_in.sv``          218   100.0        42     100.0
 ``wfec_dmd_car_out.sv``         177   100.0        30      93.3
 ``wfec_dmd_car_sin.sv``         263   100.0         4     100.0
 ``wfec_dmd_ctrl.sv``             14   100.0         2     100.0
-``wfec_dmd_ctrl_chan.sv``       133    99.2        74      95.9
+``wfec_dmd_ctrl_chan.sv``       145    99.3        74      97.3
 ``wfec_dmd_ctrl_conv.sv``        80   100.0        14      92.9
-``wfec_dmd_ctrl_fetch.sv``      231    98.7        74      95.9
+``wfec_dmd_ctrl_fetch.sv``      243    98.8        76      96.1
 ``wfec_dmd_ctrl_halt.sv``        38   100.0         6     100.0
 ``wfec_dmd_ctrl_regs.sv``       229    99.1        36      91.7
-``wfec_dmd_ctrl_rpt.sv``         66   100.0        20     100.0
-``wfec_dmd_ddc.sv``              49   100.0        14     100.0
+``wfec_dmd_ctrl_rpt.sv``        104   100.0        30     100.0
+``wfec_dmd_ddc.sv``              50   100.0        14     100.0
 ``wfec_dmd_ddc_lane.sv``        132    97.0        32      87.5
 ``wfec_dmd_ddc_load.sv``        255   100.0         0         -
 ``wfec_dmd_ddc_sine.sv``        258   100.0         0         -
-``wfec_dmd_demap.sv``           155   100.0        36      94.4
-``wfec_dmd_dma_rd.sv``           21   100.0         8     100.0
-``wfec_dmd_dma_wr.sv``          104   100.0        32     100.0
+``wfec_dmd_demap.sv``           180   100.0        48      95.8
+``wfec_dmd_dma_rd.sv``           11   100.0         6     100.0
+``wfec_dmd_dma_wr.sv``           79   100.0        28     100.0
 ``wfec_dmd_mf.sv``              160    98.8        44      95.5
 ``wfec_dmd_sbuf.sv``             67   100.0        32     100.0
 ``wfec_dmd_trk.sv``             167   100.0        40     100.0
-``wfec_dmd_trk_fetch.sv``        68   100.0        16     100.0
+``wfec_dmd_trk_fetch.sv``        80   100.0        18     100.0
 ``wfec_dmd_trk_interp.sv``       96   100.0        14      85.7
 ``wfec_dmd_trk_loop.sv``        108   100.0        28      89.3
 ``wfec_enc.sv``                 246    98.4        94      93.6
@@ -273,7 +272,7 @@ file                          lines  line %  branches  branch %
 ``wfec_vit_acs.sv``              83    98.8        26      96.2
 ``wfec_vit_best.sv``             43   100.0        12     100.0
 ``wfec_vit_wb.sv``               18   100.0         8     100.0
-total                          7656    99.5      1998      97.6
+total                          7721    99.5      2018      97.8
 ============================  =====  ======  ========  ========
 
 The two designs separately:
@@ -282,15 +281,16 @@ The two designs separately:
 design          lines                   branch arms
 ==============  ======================  ======================
 engine          3,536 of 3,546, 99.7 %  1,126 of 1,140, 98.8 %
-demodulator     4,079 of 4,110, 99.2 %  825 of 858, 96.2 %
+demodulator     4,144 of 4,175, 99.3 %  848 of 878, 96.6 %
 ==============  ======================  ======================
 
 The demodulator's files are those named ``wfec_dmd_*``. The RAM wrappers, FIFOs
 and ``wfec_pkg.sv``, which both file lists name, are counted with the engine.
 ``wfec_dmd_top.sv`` and ``wfec_dmd_dma.sv`` contain only instances and
 continuous assignments, so they carry no points and are not in the table.
-Without its top-level cases the demodulator's figures are 3,648 of the same
-4,110 lines (88.8 %) and 764 of 858 branch arms (89.0 %), from the unit
+Without its top-level cases, on an earlier tree of 4,110 lines and 858 branch
+arms, the demodulator's figures were 3,648 lines (88.8 %) and 764 branch arms
+(89.0 %), from the unit
 testbenches' data files of the same run. The cases add the whole of
 ``wfec_dmd_dma_rd.sv`` and ``wfec_dmd_dma_wr.sv``, which no unit testbench
 contains, and the rest of the controller's register, fetch, channel, halt and
