@@ -200,3 +200,79 @@ trials of the detector and the carrier loop.
        matched-filter delay-line word marks the samples that use it and
        leaves within 32 samples.
      - ``dmd_err_parity_mf``, ``dv/unit/dmd_front`` (parity injection)
+
+Demodulator code review and proofs
+----------------------------------
+
+A review of the demodulator's RTL and its first SymbiYosys proofs found the
+faults below after the block ran at the top level. Each was fixed in the RTL
+or in the specification, and each has the test or proof named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - no.
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - The report queue's RAM is never written, because its four entries fit
+       in the prefetch stage of the RAM FIFO in front of it.
+     - low
+     - The queue holds 20 reports (the dispatch queue and every burst slot),
+       every one written to a two-port RAM with parity and injection.
+     - ``dmd_err_parity_rpt``, ``dmd_report_queue_full``,
+       ``dmd_report_queue_early``
+   * - C2
+     - The demodulator's DMA repeats the engine's address split and burst
+       issue.
+     - low
+     - ``wfec_dmd_dma_rd`` and ``wfec_dmd_dma_wr`` use ``wfec_dma_addr``
+       and ``wfec_dma_split``. AXI traces of every case are unchanged.
+     - every top-level case, mutants m74 to m77
+   * - C3
+     - The acquisition-heaviest mix of the budget (four channels at R = 4,
+       64 data symbols, every input cycle valid) is never run.
+     - medium
+     - None needed. The case passes with no overrun or late burst.
+     - ``dmd_throughput_r4_short``
+   * - C4
+     - Carrier recovery at pilot spacings above 120 symbols is untested.
+     - medium
+     - Measured at 128 to 1,024. The specification states 128 as the largest
+       spacing at which the slip figure holds, and the rest are known issues.
+     - ``make accuracy-dmd DMD_FIGURE=spacing``
+   * - C5
+     - With the report queue full, the descriptor behind a failed head is
+       converted and dispatched, against the specification's order.
+     - medium
+     - A reported head keeps its dispatch entry until its report is in the
+       report queue.
+     - ``dmd_report_queue_failed_head``
+   * - C6
+     - After ``stop[c]`` the demapper offers a request formed in the stop's
+       cause cycle, or one queued behind another channel's request, and the
+       controller can count it against another slot.
+     - high
+     - A stop discards every formed request of the channel except the one on
+       offer in the cycle before.
+     - ``formal/dmd_demap``, ``dv/unit/dmd_demap``
+   * - C7
+     - A failed descriptor reports before an older waiting burst, ``RPT_TAIL``
+       advances, and the fetch reads the older burst's ring slot again, so
+       two bursts in flight carry one index.
+     - high
+     - A busy bit per ring slot holds the fetch until that slot's report is
+       written.
+     - ``formal/dmd_ctrl_fetch``, ``dmd_ring_slot_reuse``
+   * - C8
+     - An ``ABORT`` in the cycle of ``armed[c]``, or one cycle before it,
+       reports the burst as pending and sends no stop, so the tracker runs it
+       and its LLRs are written after its report.
+     - high
+     - The abort sends a stop. In the cycle of ``armed`` it reports a running
+       abort, one cycle before a pending one after the stop has settled.
+     - ``formal/dmd_ctrl_chan``, ``dv/unit/dmd_ctrl`` (``armed_before``,
+       ``disable_armed``)

@@ -177,7 +177,7 @@ issues.
 | CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | with an engine synthesis on three threads beside it: lint 12 s, test 187 s and elab 82 s (281 s together, both blocks), ram-map 77 s, coverage 365 s, mutants 1,172 s (53 rows of both blocks), formal 2,074 s beside them (with `wfec_vit_spread` task `bmc4`, since moved to `make formal-long`), 2,358 s in all, every target passed | `.ci/run` |
 | CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | lint 6 s, test 317 s, elab 37 s, ram-map 154 s, coverage 637 s, mutants 1,649 s (52 rows, 47 killed, 3 proved equivalent, 2 waived), formal without `bmc4` finished 438 s after its start, beside ram-map and coverage (`.ci/run` prints 792 s, when it collects the result), 2,800 s (47 minutes) in all. In that run test failed on three model tests of the report queue cases and mutants stopped at once because `wfec_dmd_dma` had no rows, so mutants was run again alone, with the same pinning and without that unit | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | this RTL synthesized: 342,040 cells, 9.98 mm2, +2.457 ns on the synthesized netlist; its global placement was stopped unfinished after about an hour on three threads, so there is no placed figure for it. Earlier, the release RTL synthesized: 343,197 cells, 9.95 mm2, 82 SRAM macros. Placed run, on the RTL before the Viterbi group select and the DMA write-buffer parity: +2.618 ns on the synthesized netlist, -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf` (-5.183 ns), then `wfec_vit` (-1.502 ns, before its change), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns); every other unit +0.36 ns or better | `make synth` |
-| layout per unit, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not completed, see known issues. Worst setup slack after placement, clock-tree synthesis and global routing: `wfec_vit` +1.52, +1.48 ns; `wfec_siso` +2.40, +0.42, +0.36 ns; the rest at `WFEC_KMAX` 2048 -3.34, -1.19 ns | `make pnr` |
+| layout per part, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not completed, see known issues: `wfec_siso` LAYOUT_SISO; `rest_cd` routed without violations before its antenna repair finished; `vit_metric`, `vit_rest`, `rest_rl` and `rest_ie` not run | `make pnr` |
 | gate-level check of the release RTL's `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset | `make gls` |
 
 The demodulator's figures, against the targets of its plan:
@@ -209,44 +209,45 @@ completion record's cycle count of every job is printed in the test logs.
 Each line is a miss, a weakness or a part not yet done, with its reason. None
 is a known data corruption or hang.
 
-- The layout has not been completed and the engine does not yet meet 80 MHz
-  after placement. `make pnr` lays out `wfec_vit` alone, `wfec_siso` alone and
-  the rest at `WFEC_KMAX` = 2048. Three attempts were made at `wfec_vit` and
-  `wfec_siso` and two at the rest, and no run reached the end of detailed
-  routing within the time given to it, so routed figures, DRC counts and the
-  fast-corner hold slack are not known. The third attempt (this RTL, three
-  threads each) repeated the figures below: `wfec_vit` (135,973 cells after
-  synthesis) was stopped in global routing, and `wfec_siso` (76,458 cells) in
-  the pin access of detailed routing, when the machine was needed for other
-  runs. The rest has not yet been split into runs of about 60,000 cells. The
-  best figures, worst setup slack at the slow corner:
+- The layout has not been completed. `make pnr` now lays the engine out in six
+  parts of at most about 60,000 cells after the floorplan (`syn/README.md`):
+  `wfec_siso` whole (42,637 cells, 20 macros), `wfec_vit` as its metric array
+  with the best state search (`vit_metric`) and the rest of the unit
+  (`vit_rest`), because the whole unit has 75,420 cells, and the rest of the
+  engine at `WFEC_KMAX` = 2048 as `rest_cd` (controller, DMA and the top
+  level's gates, 47,456 cells, 4 macros), `rest_rl` (rate de-matcher and LLR
+  buffer) and `rest_ie` (turbo sequencer, interleaver and encoders). This
+  session ran `wfec_siso` and `rest_cd`, two runs of four threads each beside
+  tests, on the commit that split the rest (the Viterbi split came after it,
+  and neither part's RTL has changed since). `vit_metric`, `vit_rest`,
+  `rest_rl` and `rest_ie` have not run, so their cell counts are not known.
+  Worst slack at the slow corner by stage, from the flow's stage reports:
 
-  | run | after placement | after clock-tree synthesis | after global routing | last stage reached |
+  | part | after placement | after clock-tree synthesis | after global routing | detailed routing |
   |---|---|---|---|---|
-  | `wfec_vit`, release RTL | +1.52 ns | +1.48 ns | not reached | global routing |
-  | `wfec_vit`, RTL before the group select a cycle ahead | -0.41 ns | +0.03 ns | +0.01 ns | detailed routing, 10 % of the first pass |
-  | `wfec_siso` | +2.40 ns | +0.42 ns | +0.36 ns, without the repair after global routing | detailed routing, 50 % of the first pass |
-  | rest, `WFEC_KMAX` 2048 | -3.34 ns | -1.19 ns (TNS -74.5 ns) | not reached | global routing |
+  | `wfec_siso` | +2.35 ns | +0.42 ns | +0.36 ns setup, -0.28 ns hold, without the repair after global routing | SISO_DRT |
+  | `rest_cd` | +1.36 ns | +0.03 ns | -0.00 ns setup, +0.21 ns hold | REST_DRT |
 
-  The miss of the rest was in `wfec_llr_buf`. Its worst path after placement
-  ran from a read register of one buffer half through the read parity check
-  and the write-data logic to the data input of a macro in the other half
-  (38 cells, buffers included). The whole-engine placement of `make synth`
-  showed the same unit worst, from `port_half_r` to a macro input (-5.183 ns,
-  26 logic levels), ahead of `wfec_ctrl` (-1.106 ns) and `wfec_ratedm`
-  (-0.356 ns). That placement ran on the RTL before this release's Viterbi and
-  DMA changes, where `wfec_vit` still had -1.502 ns. The LLR buffer now
-  registers its load port request ahead of the half multiplexers, the rate
-  de-matcher's stop withdraws requests at that register, and the controller
-  decodes the `ABORT` write and APB reads in the setup phase
-  (`doc/architecture.rst`). `tc_throughput` is unchanged at 106,084 cycles.
-  `make synth` on this RTL reached the synthesized netlist (+2.457 ns) but not
-  the end of global placement, and `make pnr` has not run on it. The changes
-  were judged on the units alone, synthesized with Yosys and placed roughly
-  with OpenROAD (global placement and buffering, no timing-driven steps), whose
-  slack is far below the flow's and serves only to compare versions. The rate
-  de-matcher's remaining worst path runs from its group register through the
-  combining buffers' merge logic and the group handshake to its counters.
+  Detailed routing started with 52,758 violations on `wfec_siso` and 54,508
+  on `rest_cd`, mostly Metal2 shorts and spacing, and cleared them in eight and
+  nine passes (52,758, 32,110, 29,640, 3,165, 21, 4, 4, 0 and 54,508, 27,628,
+  24,840, 2,694, 176, 12, 8, 8, 0), in about two and a half hours and one and
+  a half hours with four threads on a loaded machine. The flow's antenna repair then
+  re-routes after each round of diodes (197 antenna violations on `wfec_siso`
+  after the first routing, 228 on `rest_cd`). Peak memory was 3.4 GB for
+  `wfec_siso` and 1.6 GB for `rest_cd` up to global routing.
+  `rest_cd`'s worst path after global routing runs from `i_pwdata` through
+  the APB write checks of `wfec_ctrl_regs` to `o_pslverr`, a path from port to
+  port that the hold repair lengthened with delay cells at the input. Giving
+  `o_pslverr` a register (the checks in the first access cycle, the error in
+  the next) would take it off the port path. Earlier attempts, before the
+  split: `wfec_vit` whole reached global routing (+1.52 ns after placement,
+  +1.48 ns after clock-tree synthesis), and the rest whole at `WFEC_KMAX`
+  2048 reached global routing with -3.34 ns and -1.19 ns in `wfec_llr_buf`,
+  on RTL before the LLR buffer's load port register. That register, the rate
+  de-matcher's stop at it and the controller's setup-phase decode have not
+  yet been timed in a layout run. `tc_throughput` is unchanged at 106,084
+  cycles.
 - The `wfec_siso` layout skips the flow's repair after global routing, because
   that repair stopped with OpenROAD's GRT-0183 fault in the incremental
   router.
