@@ -177,7 +177,7 @@ issues.
 | CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | this tree, in a clean clone with an empty HOME, beside a second CI run pinned to two cores (stopped in its mutants) and two layout runs, so slower than on a free machine: lint 22 s, test 366 s, elab 37 s, ram-map 155 s, coverage 1,216 s, mutants 3,224 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 4,595 s beside them (its `wfec_dmd_ctrl_chan` bounded proof took about 75 minutes of that at a fifth of a core), 5,024 s in all, every target passed | `.ci/run` |
 | CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | not measured whole on this tree. On a tree of this session before the demodulator fault fixes: lint 6 s, test 317 s, elab 37 s, ram-map 154 s, coverage 637 s, formal without `bmc4` 438 s beside them, mutants 1,649 s (52 rows, run again alone after the first run stopped on a table fault), 2,800 s (47 minutes) in all; its test target failed on three model self-tests since fixed. On this tree, beside the 8-core run and the layouts, the pinned run reached lint 11 s, test 384 s, elab 40 s, ram-map 239 s and coverage 1,684 s before it was stopped in its mutants to free the machine | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | this RTL synthesized: 342,040 cells, 9.98 mm2, +2.457 ns on the synthesized netlist; its global placement was stopped unfinished after about an hour on three threads, so there is no placed figure for it. Earlier, the release RTL synthesized: 343,197 cells, 9.95 mm2, 82 SRAM macros. Placed run, on the RTL before the Viterbi group select and the DMA write-buffer parity: +2.618 ns on the synthesized netlist, -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf` (-5.183 ns), then `wfec_vit` (-1.502 ns, before its change), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns); every other unit +0.36 ns or better | `make synth` |
-| layout per part, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not completed, see known issues: `wfec_siso` LAYOUT_SISO; `rest_cd` routed without violations before its antenna repair finished; `vit_metric`, `vit_rest`, `rest_rl` and `rest_ie` not run | `make pnr` |
+| layout per part, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not completed, see known issues: `wfec_siso` routed with no DRC violation and setup met at both corners (+1.372 and +4.323 ns), hold missed by -0.067 ns (slow) and -0.053 ns (fast); its routed netlist passes `make gls GLS_PART=siso`; `rest_cd` routed without violations before its antenna repair finished; `vit_metric`, `vit_rest`, `rest_rl` and `rest_ie` not run | `make pnr` |
 | gate-level check of the release RTL's `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset | `make gls` |
 
 The demodulator's figures, against the targets of its plan:
@@ -218,15 +218,15 @@ is a known data corruption or hang.
   level's gates, 47,456 cells, 4 macros), `rest_rl` (rate de-matcher and LLR
   buffer) and `rest_ie` (turbo sequencer, interleaver and encoders). This
   session ran `wfec_siso` and `rest_cd`, two runs of four threads each beside
-  tests, on the commit that split the rest (the Viterbi split came after it,
-  and neither part's RTL has changed since). `vit_metric`, `vit_rest`,
+  tests. Their RTL is unchanged since, except a grant width in
+  `wfec_dma_addr` that stays the same for the engine's three clients. `vit_metric`, `vit_rest`,
   `rest_rl` and `rest_ie` have not run, so their cell counts are not known.
   Worst slack at the slow corner by stage, from the flow's stage reports:
 
   | part | after placement | after clock-tree synthesis | after global routing | detailed routing |
   |---|---|---|---|---|
-  | `wfec_siso` | +2.35 ns | +0.42 ns | +0.36 ns setup, -0.28 ns hold, without the repair after global routing | SISO_DRT |
-  | `rest_cd` | +1.36 ns | +0.03 ns | -0.00 ns setup, +0.21 ns hold | REST_DRT |
+  | `wfec_siso` | +2.35 ns | +0.42 ns | +0.36 ns setup, -0.28 ns hold, without the repair after global routing | every net routed, no router DRC violation; setup +1.372 ns (slow), +4.323 ns (fast); hold -0.067 ns (slow), -0.053 ns (fast) |
+  | `rest_cd` | +1.36 ns | +0.03 ns | -0.00 ns setup, +0.21 ns hold | no violation after nine passes; antenna repair rounds still running when the session ended, no final timing |
 
   Detailed routing started with 52,758 violations on `wfec_siso` and 54,508
   on `rest_cd`, mostly Metal2 shorts and spacing, and cleared them in eight and
@@ -236,6 +236,15 @@ is a known data corruption or hang.
   re-routes after each round of diodes (197 antenna violations on `wfec_siso`
   after the first routing, 228 on `rest_cd`). Peak memory was 3.4 GB for
   `wfec_siso` and 1.6 GB for `rest_cd` up to global routing.
+  `wfec_siso`'s routed figures come from `syn/pnr_sta.tcl` on `6_final.odb`
+  with its extracted parasitics, run by hand with the constraints of
+  `6_1_fill.sdc` because the flow's final report had not yet written
+  `6_final.sdc`. Its worst hold path runs from an `alpha_r` flop to the data
+  input of a window store macro (library hold time about 0.44 ns), and comes
+  from the skipped repair after global routing. The routed netlist passed
+  `make gls GLS_PART=siso` (`tc_k40`, `tc_m64_m68_m416` and the reset from X).
+  A second attempt needs the hold repaired after global routing without
+  GRT-0183, for example with a larger hold margin at clock-tree synthesis.
   `rest_cd`'s worst path after global routing runs from `i_pwdata` through
   the APB write checks of `wfec_ctrl_regs` to `o_pslverr`, a path from port to
   port that the hold repair lengthened with delay cells at the input. Giving
