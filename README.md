@@ -132,7 +132,7 @@ make accuracy   # turbo and Viterbi accuracy against floating-point decoders
 make accuracy-dmd  # demodulator model accuracy beside the floating-point receiver (outside CI)
 make synth      # whole engine: synthesis, global placement and slow-corner timing (outside CI)
 make synth-dmd  # the same for the demodulator, or one of its units with DMD_UNIT (outside CI)
-make pnr        # layout per unit: wfec_vit, wfec_siso, the rest at KMAX 2048 (outside CI)
+make pnr        # layout in six parts: wfec_siso, wfec_vit in two, the rest in three at KMAX 2048 (outside CI)
 make gls        # gate-level check of the make synth netlist, or of one layout part with GLS_PART (outside CI)
 ```
 
