@@ -139,6 +139,7 @@ module wfec_siso
 
   // errors and injection
   logic inject;
+  logic inject_armed_r;
   logic inject_held_r;
   logic parity_err_r;
 
@@ -481,16 +482,22 @@ module wfec_siso
   assign o_parity_err = parity_err_r;
 
   // error injection, taken once per arming
-  assign inject = (i_inject_group == GRP_BOUNDARY) && !inject_held_r && (store_we || bound_we);
+  // The group is registered here so that the taken flag does not depend on an input, which
+  // would make a path through this unit from the controller back to it.
+  assign inject = inject_armed_r && !inject_held_r && (store_we || bound_we);
   assign o_inject_taken = inject;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      inject_held_r <= 1'b0;
-    end else if (i_inject_group != GRP_BOUNDARY) begin
-      inject_held_r <= 1'b0;
-    end else if (inject) begin
-      inject_held_r <= 1'b1;
+      inject_armed_r <= 1'b0;
+      inject_held_r  <= 1'b0;
+    end else begin
+      inject_armed_r <= i_inject_group == GRP_BOUNDARY;
+      if (!inject_armed_r) begin
+        inject_held_r <= 1'b0;
+      end else if (inject) begin
+        inject_held_r <= 1'b1;
+      end
     end
   end
 

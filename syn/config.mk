@@ -92,9 +92,22 @@ ifeq ($(WFEC_PNR),siso)
 export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
+# which ports of a layout part lead to other parts, for the delays of constraint.sdc
+ifneq ($(filter siso vit_metric vit_rest vit_rest_synth,$(WFEC_PNR)),)
+export WFEC_PART_PORTS = all
+else ifneq ($(filter $(WFEC_REST_PARTS) $(addsuffix _synth,$(WFEC_REST_PARTS)),$(WFEC_PNR)),)
+export WFEC_PART_PORTS = cut
+endif
 
 export CORNERS = slow fast
+
+# wfec_siso skips the hold repair after global routing, which cost it 0.28 ns of hold slack, so
+# its clock-tree repair keeps a larger margin
+ifeq ($(WFEC_PNR),siso)
+export HOLD_SLACK_MARGIN = 0.35
+else
 export HOLD_SLACK_MARGIN = 0.2
+endif
 
 # floorplan and power grid of the layout runs
 # The platform's power ring sits 4.5 um outside the core and is 12 um wide, so the core keeps
