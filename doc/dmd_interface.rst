@@ -322,8 +322,9 @@ reserved when gain_fixed is 0.
 Checks
 ~~~~~~
 
-A descriptor is checked in the cycle in which the last beat of its read
+A descriptor is checked in the cycle after the last beat of its read
 arrives, against ``CH_ENABLE`` and the written flags of the UW slots in that
+cycle. An error response or a parity error on that beat is taken in the same
 cycle. Every check is evaluated. A descriptor that fails ends with status 3
 (illegal parameters) and ``detail`` set to the lowest failing check number.
 It is reported at once, whatever waits for dispatch ahead of it, makes no bus
@@ -962,7 +963,7 @@ product is never detected. A silent window (every sample with
 ``THRESHOLD`` is bits [15:0] of the threshold register (``i_threshold``),
 an unsigned number with 8 fraction bits that stands for ``32 * rho``. Bits
 [31:16] of the register are not used. Here
-``rho = metric / (32 * power)`` is the normalized correlation, between 0 and
+``rho = metric / (2 * power)`` is the normalized correlation, between 0 and
 1, which in white noise follows a Beta(G, L - G) distribution. A false
 detection rate of 1e-3 per 33-candidate window needs ``rho`` near 0.25 for a
 64-symbol UW (``THRESHOLD`` = 0x0800), 0.28 for 48 symbols (0x0910) and 0.35
@@ -1656,8 +1657,9 @@ descriptor has been reported and every older entry has been freed.
    descriptor at ``DESC_HEAD`` is read into a free entry and ``DESC_HEAD``
    advances when the read is issued. Descriptor reads complete in issue
    order.
-2. Check. Every descriptor is checked in the cycle in which the last beat of
-   its read arrives (Checks). A descriptor that fails, or whose read failed,
+2. Check. Every descriptor is checked in the cycle after the last beat of
+   its read arrives (Checks), and an error on that beat is taken in that
+   cycle. A descriptor that fails, or whose read failed,
    is reported at once and is never converted or dispatched, whatever waits
    ahead of it. The same holds for a descriptor in the queue that is aborted,
    and for one that passed its checks and finds its channel's ``CH_ENABLE``
@@ -1910,13 +1912,21 @@ Accesses that meet
   it in the tracker, so it never forms an LLR write request, and its report
   is queued only after that stop. A fall of ``CH_ENABLE`` lowers ``arm[c]``
   in its own cycle, so it cannot precede ``armed[c]`` by one cycle.
+* An ``ABORT`` write or a fall of ``CH_ENABLE`` in the cycle of ``late[c]``
+  for the pending burst is a hit. The burst is reported as aborted (status 5,
+  detail 1), not as late.
 * A ``CH_ENABLE`` write is seen by the checks from the next cycle on. A
-  descriptor checked in the cycle of a write that disables its channel passes
+  write that disables the channel in the cycle of the last beat of a
+  descriptor's read makes check 2 fail (status 3, detail 2). A descriptor
+  checked in the cycle of such a write, the cycle after its last beat, passes
   check 2 and is then aborted (status 5, detail 0) before dispatch.
 * An ``ABORT`` write in the cycle of the last beat of the named descriptor's
-  read is a hit. The descriptor reports status 3 if it fails its checks and
-  status 5 otherwise. An error response or parity error on that beat gives
-  status 1 or 2.
+  read aborts a descriptor still being read. It reports status 5, also when it
+  then fails its checks or its last beat carries an error.
+* An ``ABORT`` write in the cycle after that beat meets the check. The
+  descriptor reports status 3 if it fails its checks and status 5 otherwise.
+  A descriptor whose last beat carried an error response or a parity error
+  reports its own status 1 or 2, and the write is not an abort miss.
 * An ``ABORT`` write that names a descriptor that failed its checks or its
   read is a miss, even while that descriptor's report waits for the report
   queue.

@@ -94,6 +94,7 @@ word access. ``o_pslverr`` is asserted, and a write has no effect, for:
   says so.
 
 Reads never fail inside the map. Reads of write-only bits return zero.
+Reads of unassigned bits return zero, and writes to them are ignored.
 
 Registers
 ---------
@@ -291,7 +292,7 @@ exact value depends on bus timing and is not part of bit-exact checking.
 A job that ends with an error has ``crc_checked``, ``crc_ok``, ``tb_ok`` and
 ``iters_used`` zero. ``harq_written`` still reports how far the HARQ
 write-back went (HARQ below). The output buffer of a job that ends with an
-error may be partly written.
+error may be partly written, with any values.
 
 Job flow
 --------
@@ -302,18 +303,24 @@ Jobs pass through the steps below in ring order. Each step holds one job.
    ``DESC_HEAD != DESC_TAIL``, fewer than four fetched descriptors wait for
    admission and the number of jobs in flight is below the ring size, the
    engine reads the descriptor at ``DESC_HEAD`` and advances ``DESC_HEAD`` when
-   the read is issued. The last condition keeps every job in flight at a
+   it queues the read for the bus, at or before ``ARVALID``. The last condition keeps every job in flight at a
    distinct ring index.
 2. Admission. The oldest fetched descriptor is checked. A rejected job skips
    the remaining steps and makes no RAM access and no bus transfer.
-3. Load, into a free half of the input buffer.
+3. Load, into a free half of the input buffer. A Load waits while a
+   Write-back that goes through the rate matcher runs.
 4. Execute, on that half.
-5. Write-back of the result to the output address, and of the HARQ buffer.
+5. Write-back of the result to the output address, and of the HARQ buffer. A
+   Write-back that goes through the rate matcher (TC_ENC, CC_ENC, and TC_DEC
+   with ``harq_en``) reads its half through the load path, so it starts only
+   while no job loads. An encoder job therefore completes only after the next
+   job's load has ended.
 6. Completion. The record is written once every data write of the job has
    received its response, every older job's record has been written and the
    completion ring has space (distance from ``CPL_HEAD`` to ``CPL_TAIL`` below
    the ring size). ``CPL_TAIL`` advances when the record's write response
-   arrives with OKAY.
+   arrives with OKAY, at the second clock edge after the edge at which the
+   write response is accepted.
 
 Firmware can write a descriptor slot again only after the completion record
 of the job that used it has been written. The input buffer has two halves, so
@@ -437,7 +444,8 @@ leaves the buffer untouched and reports ``harq_written`` 0. A job stopped
 during its write-back reports 1 once its first HARQ write burst has been
 issued, whatever responses its bursts receive, because an error response does
 not say whether the memory kept the data. A job stopped before that burst is
-issued reports 0.
+issued reports 0. A job whose HARQ write-back has received every response with
+OKAY before it stops reports 2.
 
 After a write-back that reports ``harq_written`` 1, every byte of the HARQ
 buffer may hold its old or its new value, and the engine does not say which.
@@ -695,9 +703,13 @@ client 0. Index and opcode of such a record come from the ring index and from
 the opcode bits of the data received, which may be unreliable.
 
 A job that is stopped makes no further requests, waits for the responses of the
-bursts it has outstanding, and then leaves its step. Its completion record
-follows in ring order. The record of a stopped job is formed within 64 cycles
-after the later of the stop and its last outstanding response. A job rejected
+bursts it has outstanding, and then leaves its step. Write bursts that the DMA
+has taken for the bus up to two cycles after the stop still go out, and their
+addresses may follow as ``AWREADY`` allows. Its completion record follows in
+ring order. The record of a stopped job is formed within 64 cycles after the
+later of the stop and its last outstanding response. A TC_DEC job stopped in
+Execute first runs the address stream of its half-iteration to its end, so its
+record is formed within M + 64 cycles of the stop. A job rejected
 at admission makes no bus transfer.
 
 DMA buffer parity
@@ -733,7 +745,9 @@ not yet formed its completion record, it stops with code 5. Otherwise
 ``IRQ_STATUS[2]`` (abort miss) is set in the cycle after the APB access that
 wrote ``ABORT``, so a read that follows the write sees it, and no job changes.
 Because the number of jobs in flight never exceeds the ring size, at most one
-job matches.
+job matches. A record is formed when the job has ended its last step, or has
+stopped and drained, before it waits for older records or completion-ring
+space, so an ``ABORT`` of a job that waits for ring space is a miss.
 
 The step in ``err_detail`` of an abort or watchdog record is the last step the
 job entered. A job that has finished a step and waits for the next one, for
@@ -743,21 +757,24 @@ Step 0 means that the job had not yet entered its Load step.
 Watchdog
 ~~~~~~~~
 
-With ``WDOG_LIMIT`` nonzero, each job counts the cycles in which it occupies
-the Load, Execute or Write-back step. The count pauses while the job waits for
-a step to become free, for an older job, or for completion-ring space. A job
-whose count reaches ``WDOG_LIMIT`` stops with code 4.
+Each job counts the cycles in which it occupies the Load, Execute or
+Write-back step, whatever ``WDOG_LIMIT`` holds. The count pauses while the job
+waits for a step to become free, for an older job, or for completion-ring
+space. A job stops with code 4 once its count is at or above a nonzero
+``WDOG_LIMIT``, also when a write lowers or sets the limit below the count.
 
 Drain limit and halt
 ~~~~~~~~~~~~~~~~~~~~
 
 Every stop of a job, whatever its cause, starts a drain timer. If the job's
 outstanding responses have not all arrived ``WDOG_LIMIT`` cycles later (with
-``WDOG_LIMIT`` nonzero), the engine halts with cause 2 (bus hang).
+``WDOG_LIMIT`` nonzero), the engine halts with cause 2 (bus hang). A response
+that arrives in the last four of those cycles may still count as missing.
 
 A write response other than OKAY on a completion write cannot be reported in
 the ring. The engine halts with cause 1 and ``FATAL_ADDR`` set to the record's
-address.
+address. The halt bits are set at the second clock edge after the edge at which
+that write response is accepted.
 
 A halt sets ``STATUS.halted``, ``IRQ_STATUS[1]`` and ``FATAL_INFO`` (cause,
 and ``CPL_TAIL`` as the pointer of the first job without a completion) in the

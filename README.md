@@ -413,9 +413,6 @@ Demodulator:
 - The fetch keeps a busy bit for each of the 256 ring slots, and a burst that
   stays in flight for a whole trip around the ring stops the fetch at its
   slot even when fewer bursts than the ring size are in flight.
-- An `ABORT` or a channel disable in the cycle of the tracker's `late[c]`
-  reports an abort (detail 1) rather than a late burst. The specification does
-  not yet say which outcome a hit in that cycle has.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
   overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
   inputs of the burst-level run or accepted as any outcome the specification
