@@ -602,8 +602,8 @@ module                   contents
 =======================  ========================================================
 
 The fetch issues one descriptor read at a time and reserves its queue entry
-when the read is accepted. Beats fill the entry in order, and the checks run
-in the cycle of the last beat, which carries the reserved words 6 and 7. A
+when the read is accepted. Beats fill the entry in order. The last beat
+carries the reserved words 6 and 7, and the checks run in the cycle after it. A
 failed read, a failed check, an abort or a disabled channel marks an entry
 for an early report. One report register serves the head and the early
 entries, the head first and then the oldest marked entry. Only the head is
