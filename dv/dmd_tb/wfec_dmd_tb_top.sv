@@ -266,6 +266,15 @@ module wfec_dmd_tb_top;
     end
   endtask
 
+  // two registers read back to back must agree under the mask
+  task automatic same_regs(logic [11:0] first, logic [11:0] second, logic [31:0] mask);
+    logic [31:0] a;
+    logic [31:0] b;
+    apb.read_ok(first, a);
+    apb.read_ok(second, b);
+    check_eq(b & mask, a & mask, $sformatf("apb %h against apb %h", second, first));
+  endtask
+
   task automatic wait_reports(int unsigned count, longint unsigned limit);
     logic [31:0] tail;
     longint unsigned start;
@@ -343,6 +352,14 @@ module wfec_dmd_tb_top;
           apb.write_ok(12'(values[0]), 32'(values[1]));
         end
         "write_refused": apb.write_refused(12'(values[0]), 32'(values[1]), "script");
+        "write_any": begin
+          logic [31:0] unused;
+          bit err;
+          if (log_file != 0)
+            $fdisplay(log_file, "w %0d %h %h", cycle, 12'(values[0]), 32'(values[1]));
+          apb.access(1'b1, 12'(values[0]), 32'(values[1]), 4'b1111, unused, err);
+        end
+        "same_regs": same_regs(12'(values[0]), 12'(values[1]), 32'(values[2]));
         "read": apb.expect_reg(12'(values[0]), 32'(values[1]), "script read", 32'(values[2]));
         "word": u_mem.write_word(values[0], 32'(values[1]));
         "allow": u_mem.allow_writes(32'(values[0]), 32'(values[1]));
@@ -359,6 +376,7 @@ module wfec_dmd_tb_top;
         "wait_reg": wait_reg(12'(values[0]), 32'(values[1]), 32'(values[2]), values[3]);
         "reset_read": reset_read(int'(values[0]), 12'(values[1]), 32'(values[2]), 32'(values[3]));
         "hold_b": u_mem.set_hold_b(values[0][0]);
+        "hold_ar": u_mem.set_hold_ar(int'(values[0]));
         "samples": begin
           stop_player();
           player_file = $fopen(words[1], "r");

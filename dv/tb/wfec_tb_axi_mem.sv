@@ -114,6 +114,7 @@ module wfec_tb_axi_mem
   int unsigned r_gap = 0;
   int unsigned b_gap = 0;
   bit hold_b = 1'b0;
+  int unsigned ar_hold = 0;
   bit guard_writes = 1'b0;
   error_range_t write_ranges[$];
   logic [AXI_AW-1:0] watch_low = '0;
@@ -245,6 +246,11 @@ module wfec_tb_axi_mem
     hold_b = hold;
   endfunction
 
+  // ARREADY low for the next cycles
+  function automatic void set_hold_ar(int unsigned cycles);
+    ar_hold = cycles;
+  endfunction
+
   // B responses to bursts inside [low, high) are counted in watch_ok
   function automatic void set_watch(logic [AXI_AW-1:0] low, logic [AXI_AW-1:0] high);
     watch_low  = low;
@@ -342,6 +348,7 @@ module wfec_tb_axi_mem
     resp_queue.delete();
     write_beat  = 0;
     writes_open = 0;
+    ar_hold     = 0;
   endfunction
 
   function automatic void check_address(
@@ -401,7 +408,9 @@ module wfec_tb_axi_mem
         ar_count++;
         log_event(ar_log, i_araddr, RESP_OKAY);
       end
-      o_arready <= !rng_ar.chance(ar_stall);
+      // the draw is taken in every cycle, so a hold leaves the stall sequence unchanged
+      o_arready <= !rng_ar.chance(ar_stall) && ar_hold == 0;
+      if (ar_hold != 0) ar_hold--;
 
       // read data, in order
       if (o_rvalid && i_rready) begin
