@@ -103,7 +103,10 @@ The controller is proved in two parts, because a harness around the whole of
 ``wfec_dmd_ctrl`` reached only depth 23 in five minutes.
 
 ``formal/dmd_ctrl_fetch`` proves that no ring slot is read while the burst
-read from it earlier has no report written, that every fetched descriptor
+read from it earlier has no report written, that ``DESC_HEAD`` counts the
+reads whose last beat has arrived, that the reads decided, which a
+``DESC_TAIL`` write must keep, include a decision in the current cycle, that
+a read goes to the slot of its own pointer, that every fetched descriptor
 leaves the dispatch queue once, by a report of its own or by a dispatch to its
 channel, that dispatches keep ring order, and that a descriptor that fails its
 read or a check, or is aborted before dispatch, is reported within
@@ -113,7 +116,9 @@ at eight it is the specification's 45. The harness computes the checks of
 Checks in the specification from the beats itself. The conversion is replaced
 by a stand-in that answers within four cycles with a free late flag, reads are
 ready and every beat arrives within three cycles, and a waiting report is
-taken within ``CHANNELS + 1`` cycles. ``RPT_TAIL`` advances only over
+taken within ``CHANNELS + 1`` cycles. ``DESC_TAIL`` stays within a ring of
+``DESC_HEAD`` and never withdraws a read that has been decided, as the
+registers enforce. ``RPT_TAIL`` advances only over
 descriptors that have left the dispatch queue, in any order, and the harness
 names the ring index of each report that it passes. The first descriptor can
 arrive by cycle 6, so a miss of the bound can show within depth 24 only for

@@ -146,7 +146,8 @@ offset   name               access  reset        fields
                                                  ``2**L`` entries, 1 to 8
 0x020    ``DESC_TAIL``      RW      0            [8:0] producer pointer
                                                  (doorbell)
-0x024    ``DESC_HEAD``      RO      0            [8:0] fetch pointer
+0x024    ``DESC_HEAD``      RO      0            [8:0] pointer past the last
+                                                 descriptor read
 0x028    ``RPT_HEAD``       RW      0            [8:0] consumer pointer
 0x02C    ``RPT_TAIL``       RO      0            [8:0] report pointer
 0x030    ``IRQ_STATUS``     RO/W1C  0            [0] report pending (RO), [1]
@@ -221,8 +222,9 @@ successful write of ``RING_SIZE`` also sets ``DESC_HEAD``, ``DESC_TAIL``,
 ``RPT_HEAD`` and ``RPT_TAIL`` to zero and clears the halted state.
 
 ``DESC_TAIL`` is written as the doorbell. A write whose distance from
-``DESC_HEAD`` to the new value exceeds the ring size gets ``o_pslverr`` and
-has no effect. ``RPT_HEAD`` is written after firmware has consumed reports. A
+``DESC_HEAD`` to the new value exceeds the ring size, or is smaller than the
+number of descriptor reads that have been decided and have not received their
+last beat, gets ``o_pslverr`` and has no effect. ``RPT_HEAD`` is written after firmware has consumed reports. A
 write whose distance from the new value to ``RPT_TAIL`` exceeds the ring size
 gets ``o_pslverr`` and has no effect.
 
@@ -1649,13 +1651,16 @@ Fetched descriptors are held in a dispatch queue of four entries in ring
 order. An entry is freed when its descriptor is dispatched, or when its
 descriptor has been reported and every older entry has been freed.
 
-1. Fetch. While ``CTRL.enable`` is 1, the block is not halted,
-   ``DESC_HEAD != DESC_TAIL``, the dispatch queue has a free entry, the
+1. Fetch. The fetch reads the ring at its own read pointer, which equals
+   ``DESC_HEAD`` plus the reads decided whose last beat has not arrived.
+   While ``CTRL.enable`` is 1, the block is not halted, the read pointer
+   differs from ``DESC_TAIL``, the dispatch queue has a free entry, the
    number of bursts in flight is below the ring size and the burst read
-   earlier from the ring slot at ``DESC_HEAD`` is no longer in flight, the
-   descriptor at ``DESC_HEAD`` is read into a free entry and ``DESC_HEAD``
-   advances when the read is issued. Descriptor reads complete in issue
-   order.
+   earlier from the ring slot at the read pointer is no longer in flight, a
+   read of that slot is decided and the read pointer advances. The
+   descriptor is read into a free entry. Descriptor reads complete in issue
+   order, and ``DESC_HEAD`` advances in the cycle after the last beat of a
+   read, so it passes a slot only when nothing more is read from it.
 2. Check. Every descriptor is checked in the cycle in which the last beat of
    its read arrives (Checks). A descriptor that fails, or whose read failed,
    is reported at once and is never converted or dispatched, whatever waits
@@ -1889,9 +1894,11 @@ Accesses that meet
 ------------------
 
 * A ``DESC_TAIL`` write in the same cycle as a fetch decision is seen by the
-  fetch logic in the next cycle. No doorbell is lost. A write of the current
-  ``DESC_HEAD`` value while a fetch has been decided but ``DESC_HEAD`` has not
-  yet advanced gets ``o_pslverr``.
+  fetch logic in the next cycle. No doorbell is lost. The read decided in
+  that cycle counts among the reads that the write must not withdraw, so a
+  write of the current ``DESC_HEAD`` value whose access ends at the edge of a
+  decision gets ``o_pslverr``, as it does from then until ``DESC_HEAD`` has
+  passed the slot.
 * An ``RPT_HEAD`` write in the cycle in which ``RPT_TAIL`` advances is
   applied. ``IRQ_STATUS[0]`` and the ring-space check use both new values from
   the next cycle on.

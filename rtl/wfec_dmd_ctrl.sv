@@ -104,7 +104,7 @@ module wfec_dmd_ctrl
   logic [CHANNELS-1:0][UW_SLOTS-1:0] chan_uw_busy;
   logic [UW_SLOTS-1:0] uw_busy;
 
-  logic fetch_pending;
+  logic [PTR_W-1:0] desc_read;
   logic fetch_busy;
   logic [CHANNELS-1:0] dispatch;
   dmd_burst_t dispatch_burst;
@@ -176,7 +176,7 @@ module wfec_dmd_ctrl
       .i_smp_valid    (i_smp_valid),
       .i_desc_head    (desc_head),
       .i_rpt_tail     (rpt_tail),
-      .i_fetch_pending(fetch_pending),
+      .i_desc_read    (desc_read),
       .i_busy         (busy),
       .i_halted       (halted),
       .i_fatal_info   (fatal_info),
@@ -216,44 +216,44 @@ module wfec_dmd_ctrl
   );
 
   wfec_dmd_ctrl_fetch u_fetch (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_enable       (enable),
-      .i_halted       (halted),
-      .i_flush        (flush),
-      .i_ring_restart (ring_restart),
-      .i_desc_base    (desc_base),
-      .i_ring_log2    (ring_log2),
-      .i_desc_tail    (desc_tail),
-      .i_rpt_tail     (rpt_tail),
-      .i_rpt_done     (rpt_done),
-      .i_rpt_done_tag (rpt_done_tag),
-      .o_desc_head    (desc_head),
-      .o_fetch_pending(fetch_pending),
-      .o_busy         (fetch_busy),
-      .o_rd_valid     (o_desc_rd_valid),
-      .o_rd_addr      (o_desc_rd_addr),
-      .i_rd_ready     (i_desc_rd_ready),
-      .i_beat_valid   (i_desc_beat_valid),
-      .i_beat_data    (i_desc_beat_data),
-      .i_beat_err     (i_desc_beat_err),
-      .i_beat_parity  (i_desc_beat_parity),
-      .i_beat_resp    (i_desc_beat_resp),
-      .i_beat_last    (i_desc_beat_last),
-      .i_ch_enable    (o_ch_enable),
-      .i_ch_r         (o_ch_r),
-      .i_ch_start     (ch_start),
-      .i_uw_written   (uw_written),
-      .i_time         (o_time),
-      .o_dispatch     (dispatch),
-      .o_burst        (dispatch_burst),
-      .i_slot_free    (slot_free),
-      .i_abort_valid  (abort_valid),
-      .i_abort_tag    (abort_tag),
-      .o_abort_hit    (fetch_abort_hit),
-      .o_rpt_valid    (rpt_valid[0]),
-      .o_rpt          (rpt[0]),
-      .i_rpt_ready    (rpt_ready[0])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_enable      (enable),
+      .i_halted      (halted),
+      .i_flush       (flush),
+      .i_ring_restart(ring_restart),
+      .i_desc_base   (desc_base),
+      .i_ring_log2   (ring_log2),
+      .i_desc_tail   (desc_tail),
+      .i_rpt_tail    (rpt_tail),
+      .i_rpt_done    (rpt_done),
+      .i_rpt_done_tag(rpt_done_tag),
+      .o_desc_head   (desc_head),
+      .o_desc_read   (desc_read),
+      .o_busy        (fetch_busy),
+      .o_rd_valid    (o_desc_rd_valid),
+      .o_rd_addr     (o_desc_rd_addr),
+      .i_rd_ready    (i_desc_rd_ready),
+      .i_beat_valid  (i_desc_beat_valid),
+      .i_beat_data   (i_desc_beat_data),
+      .i_beat_err    (i_desc_beat_err),
+      .i_beat_parity (i_desc_beat_parity),
+      .i_beat_resp   (i_desc_beat_resp),
+      .i_beat_last   (i_desc_beat_last),
+      .i_ch_enable   (o_ch_enable),
+      .i_ch_r        (o_ch_r),
+      .i_ch_start    (ch_start),
+      .i_uw_written  (uw_written),
+      .i_time        (o_time),
+      .o_dispatch    (dispatch),
+      .o_burst       (dispatch_burst),
+      .i_slot_free   (slot_free),
+      .i_abort_valid (abort_valid),
+      .i_abort_tag   (abort_tag),
+      .o_abort_hit   (fetch_abort_hit),
+      .o_rpt_valid   (rpt_valid[0]),
+      .o_rpt         (rpt[0]),
+      .i_rpt_ready   (rpt_ready[0])
   );
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
@@ -365,7 +365,7 @@ module wfec_dmd_ctrl
   logic [CHANNELS-1:0][1:0][TAG_W-1:0] ran_r;
   logic [CHANNELS-1:0][1:0] ran_count_r;
 
-  assign fetch_tag = TAG_W'(desc_head) & TAG_W'((1 << ring_log2) - 1);
+  assign fetch_tag = u_fetch.rd_tag_r;
   assign push = rpt_ready != '0;
   assign write_tag = TAG_W'(o_rpt_wr_data[0][7:0]);
   assign arrive_tag = arrive_order_r[0];

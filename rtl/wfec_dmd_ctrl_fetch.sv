@@ -16,7 +16,7 @@ module wfec_dmd_ctrl_fetch
     input  logic              i_rpt_done,
     input  logic [ TAG_W-1:0] i_rpt_done_tag,
     output logic [ PTR_W-1:0] o_desc_head,
-    output logic              o_fetch_pending,
+    output logic [ PTR_W-1:0] o_desc_read,
     output logic              o_busy,
 
     // descriptor reads
@@ -87,6 +87,8 @@ module wfec_dmd_ctrl_fetch
   logic [QCW-1:0] discard_r, discard_nxt;
   logic [QCW-1:0] reads_r, reads_nxt;
   logic [PTR_W-1:0] desc_head_r, desc_head_nxt;
+  logic [PTR_W-1:0] read_ptr_r, read_ptr_nxt;
+  logic [TAG_W-1:0] rd_tag_r, rd_tag_nxt;
   logic [RING-1:0] slot_busy_r, slot_busy_nxt;
   logic rd_valid_r, rd_valid_nxt;
   logic [AXI_AW-1:0] rd_addr_r, rd_addr_nxt;
@@ -100,7 +102,7 @@ module wfec_dmd_ctrl_fetch
   logic [PTR_W-1:0] index_mask;
   logic [PTR_W-1:0] in_flight;
   logic [PTR_W:0] ring_entries;
-  logic [TAG_W-1:0] head_index;
+  logic [TAG_W-1:0] read_index;
   logic fetch_go;
   logic rd_take;
   logic beat_keep;
@@ -144,15 +146,15 @@ module wfec_dmd_ctrl_fetch
   assign ptr_mask = PTR_W'((1 << (32'(i_ring_log2) + 1)) - 1);
   assign index_mask = ptr_mask >> 1;
   assign ring_entries = (PTR_W + 1)'(1) << i_ring_log2;
-  assign in_flight = (desc_head_r - i_rpt_tail) & ptr_mask;
-  assign head_index = TAG_W'(desc_head_r & index_mask);
+  assign in_flight = (read_ptr_r - i_rpt_tail) & ptr_mask;
+  assign read_index = TAG_W'(read_ptr_r & index_mask);
 
   // Reports come in completion order, so RPT_TAIL can pass a younger burst while an older one
   // still runs. A slot whose burst has no report written yet is not read again, to keep ring
   // indices unique among the bursts in flight.
   assign fetch_go = i_enable && !i_halted && !i_flush && !rd_valid_r &&
-                    desc_head_r != i_desc_tail && 32'(count_r) < PREFETCH &&
-                    (PTR_W + 1)'(in_flight) < ring_entries && !slot_busy_r[head_index];
+                    read_ptr_r != i_desc_tail && 32'(count_r) < PREFETCH &&
+                    (PTR_W + 1)'(in_flight) < ring_entries && !slot_busy_r[read_index];
   assign rd_take = rd_valid_r && i_rd_ready;
   assign beat_keep = i_beat_valid && discard_r == '0;
 
@@ -279,6 +281,8 @@ module wfec_dmd_ctrl_fetch
     discard_nxt = discard_r;
     reads_nxt = reads_r;
     desc_head_nxt = desc_head_r;
+    read_ptr_nxt = read_ptr_r;
+    rd_tag_nxt = rd_tag_r;
     slot_busy_nxt = slot_busy_r;
     rd_valid_nxt = rd_valid_r;
     rd_addr_nxt = rd_addr_r;
@@ -296,28 +300,33 @@ module wfec_dmd_ctrl_fetch
     // ring slots in flight
     if (i_rpt_done) slot_busy_nxt[i_rpt_done_tag] = 1'b0;
 
-    // read request, the entry is reserved at once
+    // read request, the entry is reserved when the DMA takes it
     if (fetch_go) begin
       rd_valid_nxt = 1'b1;
-      rd_addr_nxt  = i_desc_base + (AXI_AW'(desc_head_r & index_mask) << DESC_LSB);
+      rd_addr_nxt  = i_desc_base + (AXI_AW'(read_index) << DESC_LSB);
+      rd_tag_nxt   = read_index;
+      read_ptr_nxt = (read_ptr_r + PTR_W'(1)) & ptr_mask;
     end
     if (rd_take) begin
       rd_valid_nxt = 1'b0;
-      desc_head_nxt = (desc_head_r + PTR_W'(1)) & ptr_mask;
       reads_nxt = reads_nxt + QCW'(1);
       if (i_halted) begin
         discard_nxt = discard_nxt + QCW'(1);
       end else begin
-        slot_busy_nxt[head_index] = 1'b1;
+        slot_busy_nxt[rd_tag_r] = 1'b1;
         entry_nxt[tail_ptr_r] = '0;
-        entry_nxt[tail_ptr_r].tag = head_index;
+        entry_nxt[tail_ptr_r].tag = rd_tag_r;
         tail_ptr_nxt = bump(tail_ptr_r);
         count_nxt = count_nxt + QCW'(1);
       end
     end
 
-    // beats, in issue order
-    if (i_beat_valid && i_beat_last) reads_nxt = reads_nxt - QCW'(1);
+    // beats, in issue order. DESC_HEAD passes a slot only once its last beat is in, so
+    // firmware never rewrites a slot that is still to be read.
+    if (i_beat_valid && i_beat_last) begin
+      reads_nxt = reads_nxt - QCW'(1);
+      desc_head_nxt = (desc_head_r + PTR_W'(1)) & ptr_mask;
+    end
     if (i_beat_valid && i_beat_last && discard_r != '0) discard_nxt = discard_nxt - QCW'(1);
     if (beat_keep) begin
       beat_nxt = beat_r + BEAT_W'(1);
@@ -462,6 +471,7 @@ module wfec_dmd_ctrl_fetch
     end
     if (i_ring_restart) begin
       desc_head_nxt = '0;
+      read_ptr_nxt  = '0;
       slot_busy_nxt = '0;
     end
   end
@@ -477,6 +487,8 @@ module wfec_dmd_ctrl_fetch
       discard_r <= '0;
       reads_r <= '0;
       desc_head_r <= '0;
+      read_ptr_r <= '0;
+      rd_tag_r <= '0;
       slot_busy_r <= '0;
       rd_valid_r <= 1'b0;
       rd_addr_r <= '0;
@@ -495,6 +507,8 @@ module wfec_dmd_ctrl_fetch
       discard_r <= discard_nxt;
       reads_r <= reads_nxt;
       desc_head_r <= desc_head_nxt;
+      read_ptr_r <= read_ptr_nxt;
+      rd_tag_r <= rd_tag_nxt;
       slot_busy_r <= slot_busy_nxt;
       rd_valid_r <= rd_valid_nxt;
       rd_addr_r <= rd_addr_nxt;
@@ -514,8 +528,9 @@ module wfec_dmd_ctrl_fetch
     end
   end
 
+  // the reads decided, including one decided in this cycle, which a DESC_TAIL write must keep
   assign o_desc_head = desc_head_r;
-  assign o_fetch_pending = rd_valid_r;
+  assign o_desc_read = (read_ptr_r + PTR_W'(fetch_go)) & ptr_mask;
   assign o_busy = rd_valid_r || reads_r != '0 || count_r != '0 || rpt_valid_r || conv_busy;
   assign o_rd_valid = rd_valid_r;
   assign o_rd_addr = rd_addr_r;
@@ -535,6 +550,9 @@ module wfec_dmd_ctrl_fetch
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_dispatch));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> reads_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ((read_ptr_r - desc_head_r) & ptr_mask) ==
+                   PTR_W'(reads_r) + PTR_W'(rd_valid_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_dispatch != '0 |-> (o_dispatch & i_slot_free) == o_dispatch);
 

@@ -20,7 +20,7 @@ module wfec_dmd_ctrl_regs
     // state shown to firmware
     input logic [PTR_W-1:0] i_desc_head,
     input logic [PTR_W-1:0] i_rpt_tail,
-    input logic             i_fetch_pending,
+    input logic [PTR_W-1:0] i_desc_read,
     input logic             i_busy,
     input logic             i_halted,
     input logic [     31:0] i_fatal_info,
@@ -122,6 +122,7 @@ module wfec_dmd_ctrl_regs
   logic [PTR_W-1:0] new_ptr;
   logic [PTR_W-1:0] tail_dist;
   logic [PTR_W-1:0] head_dist;
+  logic [PTR_W-1:0] read_dist;
   logic [LOAD_SUM_W-1:0] load_sum;
   logic load_over;
   logic [COEF_SETS-1:0] cset_in_use;
@@ -165,6 +166,7 @@ module wfec_dmd_ctrl_regs
   assign new_ptr = i_pwdata[PTR_W-1:0] & ptr_mask;
   assign tail_dist = (new_ptr - i_desc_head) & ptr_mask;
   assign head_dist = (i_rpt_tail - new_ptr) & ptr_mask;
+  assign read_dist = (i_desc_read - i_desc_head) & ptr_mask;
 
   // load rule over the written enable set
   always_comb begin
@@ -209,8 +211,8 @@ module wfec_dmd_ctrl_regs
           illegal = enable_r || i_busy || i_pwdata == '0 || i_pwdata > APB_DW'(RING_MAX_LOG2);
         end
         REG_DESC_TAIL: begin
-          illegal = (PTR_W + 1)'(tail_dist) > ring_entries ||
-                    (i_fetch_pending && new_ptr == i_desc_head);
+          // a tail that withdraws a descriptor whose read has been decided is refused
+          illegal = (PTR_W + 1)'(tail_dist) > ring_entries || tail_dist < read_dist;
         end
         REG_RPT_HEAD: illegal = (PTR_W + 1)'(head_dist) > ring_entries;
         REG_ERR_INJECT: illegal = i_pwdata >= APB_DW'(GROUPS);

@@ -1,11 +1,12 @@
 # Ring of four, two channels. The conversion is replaced by a stand-in that answers within four
 # cycles with a free late flag. Reads are ready and every beat arrives within three cycles, the
 # report arbiter takes a waiting report within CHANNELS + 1 cycles (the report queue has space),
-# and RPT_TAIL moves only over descriptors that have left the unit, in any order, and names the
-# ring index of each report it passes. Fields that no check reads are held at zero.
+# DESC_TAIL never withdraws a decided read, and RPT_TAIL moves only over descriptors that have
+# left the unit, in any order, and names the ring index of each report it passes. Fields that no check reads are held at zero.
 #
 # bmc: abc bmc3 to depth 24. No ring slot is read while the burst read from it earlier has no
-# report written. Every fetched descriptor leaves the unit once, by its own report or by a
+# report written. DESC_HEAD counts the reads whose last beat is in, the reads decided include a
+# decision in the current cycle, and a read goes to the slot of its own pointer. Every fetched descriptor leaves the unit once, by its own report or by a
 # dispatch to its channel, never both, never twice. Dispatches keep ring order. A descriptor
 # that fails its read or a check, or is aborted before dispatch, is reported within
 # (PREFETCH + 1) * (CHANNELS + 1) = 15 cycles of its last beat or of the ABORT write, the

@@ -33,10 +33,12 @@ module wfec_dmd_ctrl_fetch_fv
   localparam int unsigned RING = 1 << RING_MAX_LOG2;
   localparam int unsigned DESC_BEATS = DESC_BYTES / AXI_SW;
   localparam int unsigned AGE_W = 8;
+  localparam int unsigned DESC_LSB = $clog2(DESC_BYTES);
 
   logic rst_n = 1'b0;
   logic [PTR_W-1:0] desc_head;
-  logic fetch_pending, busy, rd_valid, abort_hit, rpt_valid;
+  logic [PTR_W-1:0] desc_read;
+  logic busy, rd_valid, abort_hit, rpt_valid;
   logic [AXI_AW-1:0] rd_addr;
   logic [CHANNELS-1:0] dispatch;
   dmd_burst_t burst;
@@ -45,47 +47,55 @@ module wfec_dmd_ctrl_fetch_fv
   logic [PTR_W-1:0] rpt_tail_r;
 
   wfec_dmd_ctrl_fetch u_fetch (
-      .i_clk          (i_clk),
-      .i_rst_n        (rst_n),
-      .i_enable       (i_enable),
-      .i_halted       (1'b0),
-      .i_flush        (1'b0),
-      .i_ring_restart (1'b0),
-      .i_desc_base    ('0),
-      .i_ring_log2    (4'(RING_MAX_LOG2)),
-      .i_desc_tail    (i_desc_tail),
-      .i_rpt_tail     (rpt_tail_r),
-      .i_rpt_done     (i_rpt_step),
-      .i_rpt_done_tag (i_rpt_step_tag),
-      .o_desc_head    (desc_head),
-      .o_fetch_pending(fetch_pending),
-      .o_busy         (busy),
-      .o_rd_valid     (rd_valid),
-      .o_rd_addr      (rd_addr),
-      .i_rd_ready     (i_rd_ready),
-      .i_beat_valid   (i_beat_valid),
-      .i_beat_data    (i_beat_data),
-      .i_beat_err     (i_beat_err),
-      .i_beat_parity  (i_beat_parity),
-      .i_beat_resp    (i_beat_resp),
-      .i_beat_last    (beat_last),
-      .i_ch_enable    (i_ch_enable),
-      .i_ch_r         ('0),
-      .i_ch_start     ('0),
-      .i_uw_written   (i_uw_written),
-      .i_time         ('0),
-      .o_dispatch     (dispatch),
-      .o_burst        (burst),
-      .i_slot_free    (i_slot_free),
-      .i_abort_valid  (i_abort_valid),
-      .i_abort_tag    (i_abort_tag),
-      .o_abort_hit    (abort_hit),
-      .o_rpt_valid    (rpt_valid),
-      .o_rpt          (rpt),
-      .i_rpt_ready    (i_rpt_ready)
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_enable      (i_enable),
+      .i_halted      (1'b0),
+      .i_flush       (1'b0),
+      .i_ring_restart(1'b0),
+      .i_desc_base   ('0),
+      .i_ring_log2   (4'(RING_MAX_LOG2)),
+      .i_desc_tail   (i_desc_tail),
+      .i_rpt_tail    (rpt_tail_r),
+      .i_rpt_done    (i_rpt_step),
+      .i_rpt_done_tag(i_rpt_step_tag),
+      .o_desc_head   (desc_head),
+      .o_desc_read   (desc_read),
+      .o_busy        (busy),
+      .o_rd_valid    (rd_valid),
+      .o_rd_addr     (rd_addr),
+      .i_rd_ready    (i_rd_ready),
+      .i_beat_valid  (i_beat_valid),
+      .i_beat_data   (i_beat_data),
+      .i_beat_err    (i_beat_err),
+      .i_beat_parity (i_beat_parity),
+      .i_beat_resp   (i_beat_resp),
+      .i_beat_last   (beat_last),
+      .i_ch_enable   (i_ch_enable),
+      .i_ch_r        ('0),
+      .i_ch_start    ('0),
+      .i_uw_written  (i_uw_written),
+      .i_time        ('0),
+      .o_dispatch    (dispatch),
+      .o_burst       (burst),
+      .i_slot_free   (i_slot_free),
+      .i_abort_valid (i_abort_valid),
+      .i_abort_tag   (i_abort_tag),
+      .o_abort_hit   (abort_hit),
+      .o_rpt_valid   (rpt_valid),
+      .o_rpt         (rpt),
+      .i_rpt_ready   (i_rpt_ready)
   );
 
   always_ff @(posedge i_clk) rst_n <= 1'b1;
+
+  // the reads decided up to the last cycle
+  logic [PTR_W-1:0] read_r;
+  logic read_seen_r = 1'b0;
+  always_ff @(posedge i_clk) begin
+    read_r <= desc_read;
+    read_seen_r <= rst_n;
+  end
 
   // the registers keep DESC_TAIL within a ring of DESC_HEAD
   always_comb begin
@@ -200,6 +210,11 @@ module wfec_dmd_ctrl_fetch_fv
   assign dispatched = dispatch != '0;
   assign dispatch_tag = burst.tag;
 
+  // and refuse a tail that withdraws a descriptor whose read has been decided
+  always_comb begin
+    assume (PTR_W'(i_desc_tail - desc_head) >= PTR_W'(fetch_ptr_r + PTR_W'(rd_valid) - desc_head));
+  end
+
   // RPT_TAIL moves over descriptors that have left, once each and in any order, because reports
   // are written in completion order
   always_comb begin
@@ -276,6 +291,12 @@ module wfec_dmd_ctrl_fetch_fv
     if (rst_n) begin
       // at most one burst in flight per ring index
       if (rd_issue) assert (!flight_r[fetch_tag]);
+
+      // DESC_HEAD passes a slot once its last beat is in, and the reads decided include a
+      // decision in this cycle
+      assert (desc_head == arrive_ptr_r);
+      if (read_seen_r) assert (read_r == fetch_ptr_r + PTR_W'(rd_valid));
+      if (rd_valid) assert (rd_addr[DESC_LSB+:RING_MAX_LOG2] == RING_MAX_LOG2'(fetch_ptr_r));
       if (report) assert (fetched_r[report_tag] && arrived_r[report_tag]);
       if (dispatched) begin
         assert (fetched_r[dispatch_tag] && arrived_r[dispatch_tag]);
@@ -306,8 +327,8 @@ module wfec_dmd_ctrl_fetch_fv
       cover (dispatched && fetch_ptr_r == PTR_W'(RING + 1));
       cover (report && rpt.status == ST_ABORT && early_age_r[report_tag] > AGE_W'(4));
       cover (report && rpt.status == ST_ILLEGAL && dispatched);
-      cover (!rd_valid && i_enable && desc_head != i_desc_tail && flight_r[TAG_W'(desc_head)] &&
-             PTR_W'(desc_head - rpt_tail_r) < PTR_W'(RING));
+      cover (!rd_valid && i_enable && fetch_ptr_r != i_desc_tail && flight_r[TAG_W'(fetch_ptr_r)] &&
+             PTR_W'(fetch_ptr_r - rpt_tail_r) < PTR_W'(RING));
     end
   end
 

@@ -405,11 +405,6 @@ Demodulator:
   buffer's history a waiting deadline lies within 512 samples at R = 256
   (131,072 cycles) of the present, so the cycle cannot arise, but that is an
   argument, not a proof, and the specification's bound is not yet tightened.
-- `DESC_HEAD` advances when a descriptor read is accepted, before its beats
-  arrive, and the specification lets firmware rewrite a slot once `DESC_HEAD`
-  has passed it. A rewrite in those few cycles could be read by the block.
-  The specification does not yet require firmware to wait for the read's
-  data.
 - The fetch keeps a busy bit for each of the 256 ring slots, and a burst that
   stays in flight for a whole trip around the ring stops the fetch at its
   slot even when fewer bursts than the ring size are in flight.
