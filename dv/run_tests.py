@@ -49,6 +49,17 @@ ERROR_TESTS = ['builtin_err_bus', 'builtin_err_illegal', 'builtin_err_parity',
                'builtin_err_slow_fetch', 'builtin_err_harq_stop']
 ERROR_CATALOG = 'err_jobs'
 
+# stops and write errors, with their jobs from this case
+STOP_TESTS = ['builtin_err_stop_wb_stall', 'builtin_err_stop_wb_late_b',
+              'builtin_err_load_stop_bus', 'builtin_err_load_stop_other',
+              'builtin_err_write_stop_out', 'builtin_err_write_stop_harq',
+              'builtin_err_write_stop_par', 'builtin_err_write_stop_cpl',
+              'builtin_err_first_load', 'builtin_err_first_write',
+              'builtin_err_first_harq_read', 'builtin_err_drain_timer',
+              'builtin_err_tail_race', 'builtin_err_drain_stop',
+              'builtin_err_search_stop']
+STOP_CATALOG = 'err_stops'
+
 # scenario tests run again with a reset in mid-traffic, then from the start
 VARIANTS = {
     'reset_mid_traffic': ('tc_b2b_halves', ['+reset_at=2500']),
@@ -211,9 +222,10 @@ def run_test(name, binaries, seed, timeout):
         return simulate(selftest, common, log, timeout)
     if name in BUILTIN:
         return simulate(tb, common + [f'+test={name}'], log, timeout)
-    if name in ERROR_TESTS:
+    if name in ERROR_TESTS or name in STOP_TESTS:
         started = time.monotonic()
-        scn, status, detail = scenario(ERROR_CATALOG)
+        scn, status, detail = scenario(
+            STOP_CATALOG if name in STOP_TESTS else ERROR_CATALOG)
         if scn is None:
             return status, detail, time.monotonic() - started
         status, detail, _ = simulate(
@@ -231,7 +243,8 @@ def run_test(name, binaries, seed, timeout):
 
 def all_tests():
     cases = sorted(p.stem for p in CASES.glob('*.json'))
-    return ['tb_selftest'] + BUILTIN + ERROR_TESTS + cases + sorted(VARIANTS)
+    return ['tb_selftest'] + BUILTIN + ERROR_TESTS + STOP_TESTS + cases + \
+        sorted(VARIANTS)
 
 
 def main():

@@ -114,6 +114,17 @@ module wfec_tb_axi_mem
   int unsigned r_gap = 0;
   int unsigned b_gap = 0;
   bit hold_b = 1'b0;
+  error_range_t delay_ranges[$];
+  int unsigned delay_cycles[$];
+
+  // AWREADY falls for the first write address in the trigger range and stays low until released
+  bit aw_trigger = 1'b0;
+  bit aw_held = 1'b0;
+  logic [AXI_AW-1:0] aw_trigger_low = '0;
+  logic [AXI_AW-1:0] aw_trigger_high = '0;
+  longint unsigned aw_held_cycle = 0;
+  logic awready_r;
+  bit aw_catch;
   bit guard_writes = 1'b0;
   error_range_t write_ranges[$];
   logic [AXI_AW-1:0] watch_low = '0;
@@ -148,6 +159,9 @@ module wfec_tb_axi_mem
   bus_event_t r_log[$];
   bus_event_t aw_log[$];
   bus_event_t b_log[$];
+
+  // W carries the beat address, with resp 2 for a beat without strobes
+  bus_event_t w_log[$];
 
   function automatic void configure(int unsigned read_lat, int unsigned write_lat,
                                     int unsigned ar_pct, int unsigned aw_pct, int unsigned w_pct,
@@ -205,6 +219,7 @@ module wfec_tb_axi_mem
     r_log.delete();
     aw_log.delete();
     b_log.delete();
+    w_log.delete();
     logging = 1'b1;
   endfunction
 
@@ -239,6 +254,45 @@ module wfec_tb_axi_mem
     foreach (write_ranges[i])
     if (addr >= write_ranges[i].low && addr < write_ranges[i].high) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // read bursts that touch [low, high) are answered that many cycles later
+  function automatic void add_read_delay(logic [AXI_AW-1:0] low, logic [AXI_AW-1:0] high,
+                                         int unsigned extra);
+    error_range_t range;
+    range.write = 1'b0;
+    range.low   = low;
+    range.high  = high;
+    range.resp  = RESP_OKAY;
+    delay_ranges.push_back(range);
+    delay_cycles.push_back(extra);
+  endfunction
+
+  function automatic void clear_read_delays();
+    delay_ranges.delete();
+    delay_cycles.delete();
+  endfunction
+
+  function automatic int unsigned read_delay(logic [AXI_AW-1:0] low, logic [AXI_AW-1:0] high);
+    int unsigned extra;
+    extra = 0;
+    foreach (delay_ranges[i])
+    if (low < delay_ranges[i].high && high > delay_ranges[i].low && delay_cycles[i] > extra)
+      extra = delay_cycles[i];
+    return extra;
+  endfunction
+
+  function automatic void hold_aw_at(logic [AXI_AW-1:0] low, logic [AXI_AW-1:0] high);
+    aw_trigger_low  = low;
+    aw_trigger_high = high;
+    aw_trigger      = 1'b1;
+    aw_held         = 1'b0;
+    aw_held_cycle   = 0;
+  endfunction
+
+  function automatic void release_aw();
+    aw_trigger = 1'b0;
+    aw_held    = 1'b0;
   endfunction
 
   function automatic void set_hold_b(bit hold);
@@ -284,8 +338,18 @@ module wfec_tb_axi_mem
       "r": return first_in(r_log, low, high, after, errors_only);
       "aw": return first_in(aw_log, low, high, after, errors_only);
       "b": return first_in(b_log, low, high, after, errors_only);
+      "w": return first_in(w_log, low, high, after, errors_only);
       default: return 0;
     endcase
+  endfunction
+
+  // write bursts with an address in [low, high) accepted after a cycle
+  function automatic int unsigned writes_after(logic [AXI_AW-1:0] low, logic [AXI_AW-1:0] high,
+                                               longint unsigned after);
+    int unsigned count;
+    count = 0;
+    foreach (aw_log[i]) if (aw_log[i].cycle > after && aw_log[i].addr >= low && aw_log[i].addr < high) count++;
+    return count;
   endfunction
 
   // cycle of the latest OKAY response of a write burst that starts in [low, high), 0 for none
@@ -342,6 +406,8 @@ module wfec_tb_axi_mem
     resp_queue.delete();
     write_beat  = 0;
     writes_open = 0;
+    aw_trigger  = 1'b0;
+    aw_held     = 1'b0;
   endfunction
 
   function automatic void check_address(
@@ -369,7 +435,7 @@ module wfec_tb_axi_mem
     if (!i_rst_n) begin
       reset_state();
       o_arready <= 1'b0;
-      o_awready <= 1'b0;
+      awready_r <= 1'b0;
       o_wready  <= 1'b0;
       o_rvalid  <= 1'b0;
       o_rid     <= '0;
@@ -385,6 +451,13 @@ module wfec_tb_axi_mem
       if (writes_open > 0 && write_queue.size() > 0 && !i_wvalid)
         fail($sformatf("o_wvalid low with %0d write bursts waiting for data", write_queue.size()));
 
+      // the held AWREADY is latched only after this edge's handshake
+      if (aw_catch) begin
+        aw_held = 1'b1;
+        aw_trigger = 1'b0;
+        aw_held_cycle = cycle;
+      end
+
       // read address
       if (i_arvalid && o_arready) begin
         read_burst_t burst;
@@ -395,7 +468,8 @@ module wfec_tb_axi_mem
         burst.addr = i_araddr;
         burst.beats = int'(i_arlen) + 1;
         burst.beat = 0;
-        burst.ready_cycle = cycle + rd_latency - 1;
+        burst.ready_cycle = cycle + rd_latency - 1 +
+            read_delay(i_araddr, i_araddr + AXI_AW'(burst.beats * AXI_SW));
         burst.hang = hangs(i_araddr, i_araddr + AXI_AW'(burst.beats * AXI_SW));
         read_queue.push_back(burst);
         ar_count++;
@@ -443,7 +517,7 @@ module wfec_tb_axi_mem
         aw_count++;
         log_event(aw_log, i_awaddr, RESP_OKAY);
       end
-      o_awready <= !rng_aw.chance(aw_stall);
+      awready_r <= !rng_aw.chance(aw_stall);
 
       // write data, matched to addresses in order
       if (i_wvalid && o_wready) begin
@@ -489,6 +563,7 @@ module wfec_tb_axi_mem
                 write_queue[0].beats,
                 beat_addr
                 ));
+        log_event(w_log, beat_addr, (beat.strb == 8'h00) ? 2'b10 : RESP_OKAY);
         for (int i = 0; i < AXI_SW; i++) begin
           if (beat.strb[i] && !write_allowed(beat_addr + i)) begin
             fail($sformatf(
@@ -535,6 +610,11 @@ module wfec_tb_axi_mem
       end
     end
   end
+
+  always_comb
+    aw_catch = aw_trigger && i_awvalid && i_awaddr >= aw_trigger_low &&
+        i_awaddr < aw_trigger_high;
+  assign o_awready = awready_r && !aw_held && !aw_catch;
 
   // handshake rules
   logic past_valid = 1'b0;

@@ -70,14 +70,66 @@ module wfec_tb_err
   `include "wfec_tb_err_faults.svh"
   `include "wfec_tb_err_aborts.svh"
   `include "wfec_tb_err_halts.svh"
+  `include "wfec_tb_err_stops.svh"
+
+  function automatic bit stops_test(string name);
+    string names[15] = '{
+        "builtin_err_stop_wb_stall",
+        "builtin_err_stop_wb_late_b",
+        "builtin_err_load_stop_bus",
+        "builtin_err_load_stop_other",
+        "builtin_err_write_stop_out",
+        "builtin_err_write_stop_harq",
+        "builtin_err_write_stop_par",
+        "builtin_err_write_stop_cpl",
+        "builtin_err_first_load",
+        "builtin_err_first_write",
+        "builtin_err_first_harq_read",
+        "builtin_err_drain_timer",
+        "builtin_err_tail_race",
+        "builtin_err_drain_stop",
+        "builtin_err_search_stop"
+    };
+    foreach (names[i]) if (names[i] == name) return 1'b1;
+    return 1'b0;
+  endfunction
 
   task automatic run(string name);
     wfec_tb_err_faults faults;
     wfec_tb_err_aborts aborts;
     wfec_tb_err_halts  halts;
+    wfec_tb_err_stops  stops;
     faults = new;
     aborts = new;
     halts  = new;
+    stops  = new;
+
+    // tests of stops and write errors take their jobs from the catalogue err_stops
+    if (stops_test(name)) begin
+      stops.load_catalog(stops.STOP_CATALOG_JOBS);
+      if (errors > 0) return;
+      case (name)
+        "builtin_err_stop_wb_stall":    stops.test_stop_wb_stall();
+        "builtin_err_stop_wb_late_b":   stops.test_stop_wb_late_b();
+        "builtin_err_load_stop_bus":    stops.test_load_stop_bus();
+        "builtin_err_load_stop_other":  stops.test_load_stop_other();
+        "builtin_err_write_stop_out":   stops.test_write_stop_output();
+        "builtin_err_write_stop_harq":  stops.test_write_stop_harq();
+        "builtin_err_write_stop_par":   stops.test_write_stop_parity();
+        "builtin_err_write_stop_cpl":   stops.test_write_stop_cpl();
+        "builtin_err_first_load":       stops.test_first_load();
+        "builtin_err_first_write":      stops.test_first_write();
+        "builtin_err_first_harq_read":  stops.test_first_harq_read();
+        "builtin_err_drain_timer":      stops.test_drain_timer();
+        "builtin_err_tail_race":        stops.test_tail_race();
+        "builtin_err_drain_stop":       stops.test_drain_stop();
+        "builtin_err_search_stop":      stops.test_search_stop();
+        default: ;
+      endcase
+      foreach (figures[i]) note(figures[i]);
+      return;
+    end
+
     faults.load_catalog();
     if (errors > 0) return;
     case (name)

@@ -6,7 +6,7 @@ class wfec_tb_err_firmware;
   endfunction
 
   // job catalogue from a generated scenario that posts every job at once
-  task load_catalog();
+  task load_catalog(int unsigned jobs = CATALOG_JOBS);
     string path;
     wfec_tb_scenario scenario;
     logic [31:0] desc_area;
@@ -55,13 +55,13 @@ class wfec_tb_err_firmware;
         default: ;
       endcase
     end
-    if (catalog.size() != CATALOG_JOBS || records != CATALOG_JOBS)
+    if (catalog.size() != jobs || records != jobs)
       fail($sformatf(
            "catalogue %s: %0d descriptors and %0d records, %0d jobs expected",
            path,
            catalog.size(),
            records,
-           CATALOG_JOBS
+           jobs
            ));
   endtask
 
