@@ -333,9 +333,12 @@ class wfec_tb_err_firmware;
              "%s: record %h word 3", what, ptr));
     foreach (job.outs[i]) begin
       byte unsigned got[$];
+      int unsigned errors_ahead;
+      errors_ahead = errors;
       foreach (job.outs[i].bytes[b])
       got.push_back(wfec_tb_top.u_axi.read_byte(job.outs[i].num[0] + b));
       board.compare_bytes(job.outs[i].line, job.outs[i].num[0], job.outs[i].bytes, got);
+      if (errors != errors_ahead) note($sformatf("%s: output of record %h differs", what, ptr));
     end
   endtask
 

@@ -32,6 +32,18 @@ class wfec_tb_err_stops extends wfec_tb_err_firmware;
   // handshakes up to this many cycles after an error belong to bursts already issued
   localparam longint unsigned ISSUE_SLACK = 2;
 
+  // +trial=N runs only trial N of the sweeps that name their trials
+  int trial = -1;
+
+  function new();
+    super.new();
+    void'($value$plusargs("trial=%d", trial));
+  endfunction
+
+  function bit skip(int index);
+    return trial >= 0 && index != trial;
+  endfunction
+
   // buffers of a catalogue job, by opcode
   function bit is_decoder(int unsigned job);
     return catalog[job].words[0][2:0] == 3'd0 || catalog[job].words[0][2:0] == 3'd1;
@@ -195,6 +207,7 @@ class wfec_tb_err_stops extends wfec_tb_err_firmware;
     string what;
 
     foreach (offsets[i]) begin
+      if (skip(i)) continue;
       what = (offsets[i] < 0) ? "abort 1,500 cycles after the stopped job's load, AW held" :
           $sformatf("abort %0d cycles after the held output address", offsets[i]);
       fresh(3, 32'h0, 20, 10);
@@ -205,6 +218,7 @@ class wfec_tb_err_stops extends wfec_tb_err_firmware;
       wfec_tb_top.u_axi.hold_aw_at(out_low(BIG_A), out_high(BIG_A));
       doorbell(posted);
       wait_close("r", src_high(SHORT_B) - 8, src_high(SHORT_B), posted, loaded, what);
+      if (verbose > 0) note($sformatf("%s: B's last load beat at %0d", what, loaded));
       if (offsets[i] < 0) begin
         wait_until(loaded + 1500);
       end else begin
@@ -218,6 +232,9 @@ class wfec_tb_err_stops extends wfec_tb_err_firmware;
         wait_until(wfec_tb_top.u_axi.aw_held_cycle + longint'(offsets[i]));
       end
       abort(b, at);
+      if (verbose > 0)
+        note($sformatf("%s: ABORT at %0d, AW held %0d from %0d", what, at,
+                       wfec_tb_top.u_axi.aw_held, wfec_tb_top.u_axi.aw_held_cycle));
 
       // B can leave Execute only once A has entered write-back
       step = wfec_tb_top.u_axi.aw_held ? STEP_EXECUTE : STEP_LOAD;
@@ -230,7 +247,9 @@ class wfec_tb_err_stops extends wfec_tb_err_firmware;
       end
       held = wfec_tb_top.u_axi.aw_held_cycle;
       while (cycle < at + 3000 || cycle < held + 3000) @(posedge i_clk);
+      @(negedge i_clk);
       wfec_tb_top.u_axi.release_aw();
+      if (verbose > 0) note($sformatf("%s: AW held from %0d, released", what, held));
       wait_record(d, what);
       check_clean(a, {what, ", A"});
       expect_error(b, CODE_ABORT, step, {what, ", B"});
@@ -256,6 +275,7 @@ class wfec_tb_err_stops extends wfec_tb_err_firmware;
     string what;
 
     for (int offset = 700; offset <= 1000; offset += 100) begin
+      if (skip((offset - 700) / 100)) continue;
       what = $sformatf("abort %0d cycles after the first job's output write, B 1,500 late", offset);
       fresh(3, 32'h0, 20, 1500);
       first  = place(SHORT_B);
@@ -514,8 +534,10 @@ class wfec_tb_err_stops extends wfec_tb_err_firmware;
   endtask
 
   // A completion write error halts the engine while the job behind writes its output. The
-  // halt stops that job, so it issues no further burst, and the engine drains.
+  // record waits for ring space until that output has started. The halt stops the job behind,
+  // so it issues no further burst, and the engine drains.
   task test_write_stop_cpl();
+    logic [PTR_W-1:0] fill[2];
     logic [PTR_W-1:0] first;
     logic [PTR_W-1:0] behind;
     longint unsigned posted;
@@ -524,16 +546,27 @@ class wfec_tb_err_stops extends wfec_tb_err_firmware;
     logic [31:0] status;
     string what;
     what = "completion write error while the next job writes its output";
-    fresh(3, 32'h0, 20, 10);
+    fresh(1, 32'h0, 20, 10);
+    foreach (fill[i]) fill[i] = place(TINY);
+    doorbell(posted);
+    wait_record(fill[1], what);
+    foreach (fill[i]) check_clean(fill[i], {what, ", filling job"});
+
     first  = place(TINY);
     behind = place(ENC_HUGE);
     wfec_tb_top.u_axi.add_error(1'b1, record_addr(first), record_addr(first) + RECORD_BYTES,
                                 SLVERR);
-    wfec_tb_top.u_axi.set_hold_b(1'b1);
     doorbell(posted);
-    wait_close("aw", out_low(ENC_HUGE), out_high(ENC_HUGE), posted, written, what);
-    @(negedge i_clk);
-    wfec_tb_top.u_axi.set_hold_b(1'b0);
+    written = 0;
+    for (int n = 0; n < 100_000 && written == 0; n++) begin
+      written = first_event("aw", out_low(ENC_HUGE), out_high(ENC_HUGE), posted);
+      @(posedge i_clk);
+    end
+    if (written == 0) begin
+      fail({what, ": the job behind wrote no output while the ring was full"});
+      return;
+    end
+    consume(fill[1]);
     wait_close("b", record_addr(first), record_addr(first) + RECORD_BYTES, posted, failed, what,
                1'b1);
     forever begin
@@ -545,8 +578,9 @@ class wfec_tb_err_stops extends wfec_tb_err_firmware;
       end
     end
     checks++;
-    figures.push_back($sformatf("%s: halted and drained %0d cycles after the error", what,
-                                cycle - failed));
+    figures.push_back($sformatf("%s: halted and drained %0d cycles after the error, %0d bursts after it",
+                                what, cycle - failed, wfec_tb_top.u_axi.writes_after(
+                                out_low(ENC_HUGE), out_high(ENC_HUGE), failed)));
     if (cycle - failed > RECOVERY_LIMIT)
       fail($sformatf("%s: halted and drained %0d cycles after the error, limit %0d", what,
                      cycle - failed, RECOVERY_LIMIT));
@@ -888,7 +922,7 @@ class wfec_tb_err_stops extends wfec_tb_err_firmware;
     loaded = first_event("r", src_high(CC_NO_BITE) - 8, src_high(CC_NO_BITE), posted);
     consume(ptr);
 
-    for (int offset = 1130; offset <= 1290; offset += 8) begin
+    for (int offset = 1150; offset <= 1270; offset++) begin
       what = $sformatf("abort %0d cycles after the last load beat of CC_DEC K 300", offset);
       fresh(3, 32'h0, 20, 10);
       ptr = place(CC_NO_BITE);
@@ -902,7 +936,7 @@ class wfec_tb_err_stops extends wfec_tb_err_firmware;
       recover(TINY, what);
     end
 
-    for (int offset = 1130; offset <= 1290; offset += 16) begin
+    for (int offset = 1150; offset <= 1270; offset++) begin
       what = $sformatf("watchdog %0d cycles after the last load beat of CC_DEC K 300", offset);
       fresh(3, 32'(loaded - loading + longint'(offset)), 20, 10);
       ptr = place(CC_NO_BITE);
