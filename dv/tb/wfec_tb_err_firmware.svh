@@ -6,7 +6,7 @@ class wfec_tb_err_firmware;
   endfunction
 
   // job catalogue from a generated scenario that posts every job at once
-  task load_catalog();
+  task load_catalog(int unsigned jobs = CATALOG_JOBS);
     string path;
     wfec_tb_scenario scenario;
     logic [31:0] desc_area;
@@ -55,13 +55,13 @@ class wfec_tb_err_firmware;
         default: ;
       endcase
     end
-    if (catalog.size() != CATALOG_JOBS || records != CATALOG_JOBS)
+    if (catalog.size() != jobs || records != jobs)
       fail($sformatf(
            "catalogue %s: %0d descriptors and %0d records, %0d jobs expected",
            path,
            catalog.size(),
            records,
-           CATALOG_JOBS
+           jobs
            ));
   endtask
 
@@ -333,9 +333,12 @@ class wfec_tb_err_firmware;
              "%s: record %h word 3", what, ptr));
     foreach (job.outs[i]) begin
       byte unsigned got[$];
+      int unsigned errors_ahead;
+      errors_ahead = errors;
       foreach (job.outs[i].bytes[b])
       got.push_back(wfec_tb_top.u_axi.read_byte(job.outs[i].num[0] + b));
       board.compare_bytes(job.outs[i].line, job.outs[i].num[0], job.outs[i].bytes, got);
+      if (errors != errors_ahead) note($sformatf("%s: output of record %h differs", what, ptr));
     end
   endtask
 
