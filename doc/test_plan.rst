@@ -49,6 +49,8 @@ file                               contents
 ``wfec_tb_err_faults.svh``         bus, admission, parity and fetch faults
 ``wfec_tb_err_aborts.svh``         aborts and the ring of two
 ``wfec_tb_err_halts.svh``          watchdog, drain limit and fatal halts
+``wfec_tb_err_writes.svh``         write errors and failed write words that end a
+                                   write-back
 ``wfec_tb_pkg.sv``                 status counters, checks, scenario reader,
                                    scoreboard
 =================================  ================================================
@@ -117,35 +119,46 @@ test                          what it exercises
 Directed tests
 --------------
 
-==========================  ===================================================
-test                        what it exercises
-==========================  ===================================================
-``builtin_regs``            reset values, access types, ``o_pslverr`` rules
-``builtin_ring``            ring set-up rules, full ring, doorbell range
-``builtin_irq``             level interrupt, a completion during a status clear
-``builtin_reset``           reset with bursts outstanding, first access after
-                            reset
-``builtin_admit``           every admission check, written from the table
-``builtin_fatal``           completion-write error, halt, restart
-``builtin_err_*``           bus, parity (each RAM group), illegal, watchdog in
-                            each step, abort in each step, abort miss, abort in
-                            the last half-iteration with the completion ring
-                            full, small ring, hanging read and drain limit,
-                            watchdog pause, with the recovery time measured,
-                            and a soft error planted in the held hard
-                            decisions after the final CRC pass. The abort
-                            test also sweeps the ``ABORT`` write cycle by
-                            cycle over the admission of a job at K = 40 and
-                            6144, and the hang test hangs a descriptor read
-                            and aborts its job until the drain limit halts
-                            the engine
-``builtin_err_harq_stop``   a HARQ job stopped by ``ABORT`` and by the
-                            watchdog, each swept cycle by cycle from before
-                            its write-back to its first HARQ burst, with
-                            ``harq_written`` checked against the HARQ bursts
-                            seen on AW
-``tb_selftest``             the AXI model and scoreboard catch planted faults
-==========================  ===================================================
+================================  ===================================================
+test                              what it exercises
+================================  ===================================================
+``builtin_regs``                  reset values, access types, ``o_pslverr`` rules
+``builtin_ring``                  ring set-up rules, full ring, doorbell range
+``builtin_irq``                   level interrupt, a completion during a status clear
+``builtin_reset``                 reset with bursts outstanding, first access after
+                                  reset
+``builtin_admit``                 every admission check, written from the table
+``builtin_fatal``                 completion-write error, halt, restart
+``builtin_err_*``                 bus, parity (each RAM group), illegal, watchdog in
+                                  each step, abort in each step, abort miss, abort in
+                                  the last half-iteration with the completion ring
+                                  full, small ring, hanging read and drain limit,
+                                  watchdog pause, with the recovery time measured,
+                                  and a soft error planted in the held hard
+                                  decisions after the final CRC pass. The abort
+                                  test also sweeps the ``ABORT`` write cycle by
+                                  cycle over the admission of a job at K = 40 and
+                                  6144, and the hang test hangs a descriptor read
+                                  and aborts its job until the drain limit halts
+                                  the engine
+``builtin_err_harq_stop``         a HARQ job stopped by ``ABORT`` and by the
+                                  watchdog, each swept cycle by cycle from before
+                                  its write-back to its first HARQ burst, with
+                                  ``harq_written`` checked against the HARQ bursts
+                                  seen on AW
+``builtin_err_out_stop``          an error response on the first output burst of
+                                  a TC_ENC job of 64 bursts, at a write latency
+                                  of 10. At most one burst of the job may appear
+                                  on AW after the response, and the record must
+                                  follow within 2,000 cycles
+``builtin_err_out_stop_short``    the same with a TC_ENC job of 7 bursts
+``builtin_err_harq_write_stop``   the same with the first HARQ write burst of a
+                                  TC_DEC job with ``harq_first`` at K = 6144
+``builtin_err_out_inject_stop``   the same with group 9 armed after the load of
+                                  the 64-burst job, counted from the first beat
+                                  without strobes
+``tb_selftest``                   the AXI model and scoreboard catch planted faults
+================================  ===================================================
 
 Unit testbenches and proofs
 ---------------------------

@@ -80,6 +80,7 @@ module wfec_tb_axi_mem
     logic [AXI_DW-1:0] data;
     logic [AXI_SW-1:0] strb;
     logic last;
+    longint unsigned cycle;
   } write_beat_t;
 
   typedef struct {
@@ -142,12 +143,14 @@ module wfec_tb_axi_mem
   longint unsigned watch_ok = 0;
   longint unsigned last_b_cycle = 0;
 
-  // AR and AW carry the burst address, R the beat address, B the burst address
+  // AR and AW carry the burst address, R the beat address, B the burst address, and W0 the
+  // beat address of every W beat without strobes
   bit logging = 1'b0;
   bus_event_t ar_log[$];
   bus_event_t r_log[$];
   bus_event_t aw_log[$];
   bus_event_t b_log[$];
+  bus_event_t w0_log[$];
 
   function automatic void configure(int unsigned read_lat, int unsigned write_lat,
                                     int unsigned ar_pct, int unsigned aw_pct, int unsigned w_pct,
@@ -205,6 +208,7 @@ module wfec_tb_axi_mem
     r_log.delete();
     aw_log.delete();
     b_log.delete();
+    w0_log.delete();
     logging = 1'b1;
   endfunction
 
@@ -284,6 +288,32 @@ module wfec_tb_axi_mem
       "r": return first_in(r_log, low, high, after, errors_only);
       "aw": return first_in(aw_log, low, high, after, errors_only);
       "b": return first_in(b_log, low, high, after, errors_only);
+      "w0": return first_in(w0_log, low, high, after, errors_only);
+      default: return 0;
+    endcase
+  endfunction
+
+  // handshakes from cycle first to cycle last with an address in [low, high)
+  function automatic int unsigned count_in(
+      ref bus_event_t log[$], input logic [AXI_AW-1:0] low, input logic [AXI_AW-1:0] high,
+      input longint unsigned first, input longint unsigned last);
+    int unsigned count;
+    count = 0;
+    foreach (log[i])
+    if (log[i].cycle >= first && log[i].cycle <= last && log[i].addr >= low && log[i].addr < high)
+      count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned count_events(string channel, logic [AXI_AW-1:0] low,
+                                               logic [AXI_AW-1:0] high, longint unsigned first,
+                                               longint unsigned last);
+    case (channel)
+      "ar": return count_in(ar_log, low, high, first, last);
+      "r": return count_in(r_log, low, high, first, last);
+      "aw": return count_in(aw_log, low, high, first, last);
+      "b": return count_in(b_log, low, high, first, last);
+      "w0": return count_in(w0_log, low, high, first, last);
       default: return 0;
     endcase
   endfunction
@@ -448,9 +478,10 @@ module wfec_tb_axi_mem
       // write data, matched to addresses in order
       if (i_wvalid && o_wready) begin
         write_beat_t beat;
-        beat.data = i_wdata;
-        beat.strb = i_wstrb;
-        beat.last = i_wlast;
+        beat.data  = i_wdata;
+        beat.strb  = i_wstrb;
+        beat.last  = i_wlast;
+        beat.cycle = cycle;
         beat_queue.push_back(beat);
         w_beats++;
       end
@@ -469,6 +500,14 @@ module wfec_tb_axi_mem
               write_queue[0].beats,
               beat_addr
               ));
+        if (logging && beat.strb == 8'h00) begin
+          bus_event_t entry;
+          entry.cycle = beat.cycle;
+          entry.addr  = beat_addr;
+          entry.resp  = RESP_OKAY;
+          w0_log.push_back(entry);
+        end
+
         // a beat dropped for bad buffer parity and the rest of its burst carry no strobes
         if (write_dropped)
           check(beat.strb == 8'h00, $sformatf("strobes %b after a dropped beat at %h", beat.strb,

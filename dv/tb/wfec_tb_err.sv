@@ -25,7 +25,9 @@ module wfec_tb_err
   localparam int unsigned LONG_EXEC = 3;
   localparam int unsigned PARITY = 4;
   localparam int unsigned SHORT = 5;
-  localparam int unsigned CATALOG_JOBS = 6;
+  localparam int unsigned ENC_LONG = 6;
+  localparam int unsigned ENC_SHORT = 7;
+  localparam int unsigned CATALOG_JOBS = 8;
 
   // bus error clients, as the interface specification gives them
   localparam logic [3:0] CLIENT_DESCRIPTOR = 4'd0;
@@ -70,34 +72,41 @@ module wfec_tb_err
   `include "wfec_tb_err_faults.svh"
   `include "wfec_tb_err_aborts.svh"
   `include "wfec_tb_err_halts.svh"
+  `include "wfec_tb_err_writes.svh"
 
   task automatic run(string name);
     wfec_tb_err_faults faults;
     wfec_tb_err_aborts aborts;
     wfec_tb_err_halts  halts;
+    wfec_tb_err_writes writes;
     faults = new;
     aborts = new;
     halts  = new;
+    writes = new;
     faults.load_catalog();
     if (errors > 0) return;
     case (name)
-      "builtin_err_bus":          faults.test_bus();
-      "builtin_err_illegal":      faults.test_illegal();
-      "builtin_err_parity":       faults.test_parity();
-      "builtin_err_held_parity":  faults.test_held_parity();
-      "builtin_err_inject_reads": faults.test_inject_reads();
-      "builtin_err_slow_fetch":   faults.test_slow_fetch();
-      "builtin_err_wdog":         halts.test_wdog();
-      "builtin_err_wdog_pause":   halts.test_wdog_pause();
-      "builtin_err_hang":         halts.test_hang();
-      "builtin_err_fatal":        halts.test_fatal();
-      "builtin_err_inject_cpl":   halts.test_inject_cpl();
-      "builtin_err_abort":        aborts.test_abort();
-      "builtin_err_abort_full":   aborts.test_abort_full();
-      "builtin_err_abort_miss":   aborts.test_abort_miss();
-      "builtin_err_harq_stop":    aborts.test_harq_stop();
-      "builtin_err_inject_hwr":   aborts.test_inject_hwr();
-      "builtin_err_small_ring":   aborts.test_small_ring();
+      "builtin_err_bus":             faults.test_bus();
+      "builtin_err_illegal":         faults.test_illegal();
+      "builtin_err_parity":          faults.test_parity();
+      "builtin_err_held_parity":     faults.test_held_parity();
+      "builtin_err_inject_reads":    faults.test_inject_reads();
+      "builtin_err_slow_fetch":      faults.test_slow_fetch();
+      "builtin_err_wdog":            halts.test_wdog();
+      "builtin_err_wdog_pause":      halts.test_wdog_pause();
+      "builtin_err_hang":            halts.test_hang();
+      "builtin_err_fatal":           halts.test_fatal();
+      "builtin_err_inject_cpl":      halts.test_inject_cpl();
+      "builtin_err_abort":           aborts.test_abort();
+      "builtin_err_abort_full":      aborts.test_abort_full();
+      "builtin_err_abort_miss":      aborts.test_abort_miss();
+      "builtin_err_harq_stop":       aborts.test_harq_stop();
+      "builtin_err_inject_hwr":      aborts.test_inject_hwr();
+      "builtin_err_small_ring":      aborts.test_small_ring();
+      "builtin_err_out_stop":        writes.test_out_stop();
+      "builtin_err_out_stop_short":  writes.test_out_stop_short();
+      "builtin_err_out_inject_stop": writes.test_out_inject_stop();
+      "builtin_err_harq_write_stop": writes.test_harq_write_stop();
       default: begin
         fail($sformatf("unknown test %s", name));
         return;
