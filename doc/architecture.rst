@@ -278,9 +278,12 @@ and response that end a request report bus errors only.
 32 bits, formed on the push and inverted while an injection is armed, and
 checked on the head word. A write client marks the head word and every later
 word of its request for dropping once a word fails. The W stage sends a marked
-word with ``WSTRB`` zero. The client still takes every beat and issues every
-burst of the request, so the request ends on the usual path, and its done
-carries a parity flag next to the error flag and response. The completion
+word with ``WSTRB`` zero. After a failed word or an error response the client
+takes no further beat and issues no further burst of the request. Once the
+bursts it has issued are answered, it clears the beats still buffered and ends
+the request with done, which carries a parity flag next to the error flag and
+response. The output and HARQ write sources take that done in the middle of
+their stream and stop. The completion
 client's parity flag joins its error flag, so a corrupt record halts the engine
 as a failed record write does. The output and HARQ write clients take the
 parity flag on their own port and end the job with code 2 and group 9, ahead

@@ -381,6 +381,13 @@ outstanding. Write data is sent in address order. A response other than OKAY or
 EXOKAY on any beat of a job's read, or on a job's write, ends the job with a
 bus error. Read data from such a burst is not used.
 
+A write request is one transfer of a job: its output, its HARQ write-back or
+its completion record. No burst of a write request is issued after an error
+response to one of its bursts. The bursts issued before the response complete,
+and because at most two write bursts are outstanding, that is at most one
+burst besides the failing one. The request then ends, and the job's record
+follows as for any stopped job.
+
 The completion record of a job is written only after the write responses of
 all the job's output and HARQ writes have arrived, so a record that software
 reads describes data that is already in memory.
@@ -712,12 +719,15 @@ A load or HARQ read word that fails its check ends the job with code 2 and
 group 8. A word that arrived with an error response is reported as that bus
 error, because the response came first.
 
-A write word that fails its check never reaches memory. An AXI4 burst cannot be
-cut short, so that beat and every later beat of the same request go out with
-``WSTRB`` zero, including the beats of bursts issued afterwards. The request
-then ends as it would have without the error. Bytes of the earlier beats are
-written normally. The job ends with code 2 and group 9, and its other record
-fields are those of a bus error on the same write. A HARQ write therefore
+A write word that fails its check never reaches memory. The word is checked as
+its beat is sent, so its burst has been issued, and an AXI4 burst cannot be cut
+short. That beat and every later beat of the bursts already issued therefore go
+out with ``WSTRB`` zero. No further burst of the request is issued, so at most
+one burst besides the failing one can follow the failed word, and it was issued
+before the word was sent. The request ends once the issued bursts have been
+answered. Bytes of the earlier beats are written normally. The job ends with
+code 2 and group 9, and its other record fields are those of a bus error on the
+same write. A HARQ write therefore
 reports ``harq_written`` 1. If the same request also receives an error
 response, the parity error is reported. Between requests the first error of the
 job decides, as for bus errors.

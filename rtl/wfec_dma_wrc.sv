@@ -56,6 +56,7 @@ module wfec_dma_wrc
 
   logic accept;
   logic flush;
+  logic stopping;
   logic push;
   logic clear;
   logic split_busy;
@@ -71,6 +72,9 @@ module wfec_dma_wrc
   // a flush that meets the done pulse finds the request already ended
   assign flush = i_flush && !done_r;
   assign o_req_ready = !active_r && !flushing_r;
+
+  // an error response or a failed word ends the request once its issued bursts are answered
+  assign stopping = active_r && (err_r || parity_r);
   assign req_beats = BEAT_W'((32'(i_req.bytes) + AXI_SW - 1) >> BEAT_LSB);
 
   wfec_dma_split #(
@@ -81,7 +85,7 @@ module wfec_dma_wrc
       .i_load (accept),
       .i_req  (i_req),
       .i_take (i_burst_take),
-      .i_stop (flush),
+      .i_stop (flush || stopping),
       .o_busy (split_busy),
       .o_addr (o_burst_addr),
       .o_len  (o_burst_len),
@@ -89,7 +93,7 @@ module wfec_dma_wrc
   );
 
   // beat buffer
-  assign o_beat_ready = active_r && !flushing_r && accept_left_r != '0 && !fifo_full;
+  assign o_beat_ready = active_r && !flushing_r && !stopping && accept_left_r != '0 && !fifo_full;
   assign push = i_beat_valid && o_beat_ready;
 
   wfec_dma_fifo #(
@@ -117,7 +121,8 @@ module wfec_dma_wrc
   assign o_data_drop = fifo_rerr || parity_r;
 
   // a burst goes out only once all its beats are buffered
-  assign o_burst_valid = split_busy && !flushing_r && (32'(unclaimed_r) > 32'(o_burst_len));
+  assign o_burst_valid = split_busy && !flushing_r && !stopping &&
+      (32'(unclaimed_r) > 32'(o_burst_len));
 
   always_comb begin
     o_burst_strb = '1;
@@ -165,10 +170,13 @@ module wfec_dma_wrc
 
     if (flush) flushing_nxt = 1'b1;
 
-    if (active_r && !flushing_r && !flush && accept_left_r == '0 && !split_busy &&
-        bursts_r == '0) begin
+    if (active_r && !flushing_r && !flush && bursts_r == '0 &&
+        (stopping || (accept_left_r == '0 && !split_busy))) begin
       active_nxt = 1'b0;
-      done_nxt   = 1'b1;
+      accept_left_nxt = '0;
+      unclaimed_nxt = '0;
+      clear = 1'b1;
+      done_nxt = 1'b1;
     end
 
     // beats of issued bursts have left by the time their responses are in, so
