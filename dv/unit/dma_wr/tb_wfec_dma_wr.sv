@@ -84,10 +84,14 @@ module tb_wfec_dma_wr;
       .o_inject_taken  (inject_taken)
   );
 
-  // slave: always ready, one response per burst a few cycles after its last beat
+  // slave: always ready, one response per burst a few cycles after its last beat, SLVERR for
+  // a burst that starts at err_addr
   int errors = 0;
   int checks = 0;
   logic [AXI_AW-1:0] aw_queue[$];
+  logic [AXI_AW-1:0] b_queue[$];
+  logic [AXI_AW-1:0] aw_seen[$];
+  logic [AXI_AW-1:0] err_addr = '1;
   logic [AXI_SW-1:0] strobes[logic [AXI_AW-1:0]];
   int unsigned pending_b = 0;
   int unsigned beat_index = 0;
@@ -95,26 +99,30 @@ module tb_wfec_dma_wr;
   assign awready = 1'b1;
   assign wready = 1'b1;
   assign bid = '0;
-  assign bresp = 2'b00;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bvalid <= 1'b0;
+      bresp <= 2'b00;
       pending_b <= 0;
       beat_index <= 0;
     end else begin
-      if (awvalid && awready) aw_queue.push_back(awaddr);
+      if (awvalid && awready) begin
+        aw_queue.push_back(awaddr);
+        aw_seen.push_back(awaddr);
+      end
       if (wvalid && wready) begin
         strobes[aw_queue[0] + AXI_AW'(8 * beat_index)] = wstrb;
         beat_index <= wlast ? 0 : beat_index + 1;
         if (wlast) begin
-          void'(aw_queue.pop_front());
+          b_queue.push_back(aw_queue.pop_front());
           pending_b <= pending_b + 1;
         end
       end
       bvalid <= 1'b0;
       if (pending_b > 0 && !bvalid) begin
         bvalid <= 1'b1;
+        bresp <= (b_queue.pop_front() == err_addr) ? 2'b10 : 2'b00;
         pending_b <= pending_b - (wvalid && wready && wlast ? 0 : 1);
       end else if (wvalid && wready && wlast) begin
         pending_b <= pending_b + 1;
@@ -153,6 +161,42 @@ module tb_wfec_dma_wr;
     beat_valid <= '0;
     inject <= 1'b0;
     inject_cpl <= 1'b0;
+  endtask
+
+  // one output request of several bursts, its beats offered until the request ends
+  task automatic output_request(input logic [AXI_AW-1:0] addr, input int unsigned bytes,
+                                input bit inject_first, output bit bad_err, output bit bad_parity,
+                                output int unsigned bursts);
+    int unsigned pushed;
+    bit ended;
+    aw_seen.delete();
+    req[1].addr  = addr;
+    req[1].bytes = BYTES_W'(bytes);
+    req_valid <= 3'b010;
+    @(posedge clk);
+    while (!req_ready[1]) @(posedge clk);
+    req_valid <= '0;
+    pushed = 0;
+    ended  = 1'b0;
+    for (int i = 0; i < 2000 && !ended; i++) begin
+      beat[1] = {2{32'(addr) + 32'(8 * pushed)}};
+      beat_valid <= (pushed < (bytes + 7) / 8) ? 3'b010 : 3'b000;
+      inject <= inject_first && pushed == 0;
+      #1;
+      if (beat_valid[1] && beat_ready[1]) pushed++;
+      @(posedge clk);
+      if (done[1]) begin
+        ended = 1'b1;
+        bad_err = err[1];
+        bad_parity = parity[1];
+      end
+    end
+    beat_valid <= '0;
+    inject <= 1'b0;
+    check(ended, "multi-burst output request never ended");
+    bursts = 0;
+    foreach (aw_seen[i]) if (aw_seen[i] >= addr && aw_seen[i] < addr + AXI_AW'(bytes)) bursts++;
+    repeat (4) @(posedge clk);
   endtask
 
   task automatic wait_done(input bit [2:0] clients, output bit [2:0] bad);
@@ -211,6 +255,34 @@ module tb_wfec_dma_wr;
     check(taken == 1, "group 10 injection not taken beside output and harq pushes");
     wait_done(3'b111, bad);
     check(bad == 3'b001, $sformatf("parity errors %b, expected the armed completion alone", bad));
+
+    // an error response on the first of four bursts ends the request: at most the one
+    // burst issued before the response follows it
+    begin
+      bit bad_err, bad_parity;
+      int unsigned bursts;
+      err_addr = 32'h4500_0000;
+      output_request(32'h4500_0000, 512, 1'b0, bad_err, bad_parity, bursts);
+      check(bad_err && !bad_parity, $sformatf(
+            "error response: err %b parity %b", bad_err, bad_parity));
+      check(bursts >= 1 && bursts <= 2, $sformatf(
+            "error response on the first burst: %0d bursts issued", bursts));
+      err_addr = '1;
+
+      // a failed first word: no burst after the first two, their beats without strobes
+      output_request(32'h4600_0000, 512, 1'b1, bad_err, bad_parity, bursts);
+      check(!bad_err && bad_parity, $sformatf(
+            "failed word: err %b parity %b", bad_err, bad_parity));
+      check(bursts >= 1 && bursts <= 2, $sformatf("failed first word: %0d bursts issued", bursts));
+      for (int b = 0; b < 16 * int'(bursts); b++)
+      check(strobes[32'h4600_0000+AXI_AW'(8*b)] == 8'h00, $sformatf(
+            "beat %0d after the failed word went out with strobes", b));
+
+      // the next request is clean and whole
+      output_request(32'h4700_0000, 300, 1'b0, bad_err, bad_parity, bursts);
+      check(!bad_err && !bad_parity && bursts == 3, $sformatf(
+            "request after the errors: err %b parity %b, %0d bursts", bad_err, bad_parity, bursts));
+    end
 
     if (errors == 0) $display("dma_wr unit test PASSED (%0d checks)", checks);
     else $display("dma_wr unit test FAILED (%0d errors, %0d checks)", errors, checks);
