@@ -99,6 +99,9 @@ test                          what it exercises
 ``enc_tc``, ``enc_cc``        encoders with output rate matching
 ``enc_illegal``               encoder admission checks
 ``enc_k6144_alone``           the largest turbo encode alone, for its time
+``enc_after_load_stop``       a convolutional encode whose write-back waits
+                              for a turbo load that ends with SLVERR on one of
+                              its bursts 6 to 11, sixty pairs on a ring of two
 ``roundtrip``                 encoder output written by the engine, turned into
                               LLRs by the testbench and decoded by the engine
 ``harq_*``                    two attempts, saturated values of opposite sign, a
@@ -117,35 +120,41 @@ test                          what it exercises
 Directed tests
 --------------
 
-==========================  ===================================================
-test                        what it exercises
-==========================  ===================================================
-``builtin_regs``            reset values, access types, ``o_pslverr`` rules
-``builtin_ring``            ring set-up rules, full ring, doorbell range
-``builtin_irq``             level interrupt, a completion during a status clear
-``builtin_reset``           reset with bursts outstanding, first access after
-                            reset
-``builtin_admit``           every admission check, written from the table
-``builtin_fatal``           completion-write error, halt, restart
-``builtin_err_*``           bus, parity (each RAM group), illegal, watchdog in
-                            each step, abort in each step, abort miss, abort in
-                            the last half-iteration with the completion ring
-                            full, small ring, hanging read and drain limit,
-                            watchdog pause, with the recovery time measured,
-                            and a soft error planted in the held hard
-                            decisions after the final CRC pass. The abort
-                            test also sweeps the ``ABORT`` write cycle by
-                            cycle over the admission of a job at K = 40 and
-                            6144, and the hang test hangs a descriptor read
-                            and aborts its job until the drain limit halts
-                            the engine
-``builtin_err_harq_stop``   a HARQ job stopped by ``ABORT`` and by the
-                            watchdog, each swept cycle by cycle from before
-                            its write-back to its first HARQ burst, with
-                            ``harq_written`` checked against the HARQ bursts
-                            seen on AW
-``tb_selftest``             the AXI model and scoreboard catch planted faults
-==========================  ===================================================
+==============================  ===================================================
+test                            what it exercises
+==============================  ===================================================
+``builtin_regs``                reset values, access types, ``o_pslverr`` rules
+``builtin_ring``                ring set-up rules, full ring, doorbell range
+``builtin_irq``                 level interrupt, a completion during a status clear
+``builtin_reset``               reset with bursts outstanding, first access after
+                                reset
+``builtin_admit``               every admission check, written from the table
+``builtin_fatal``               completion-write error, halt, restart
+``builtin_err_*``               bus, parity (each RAM group), illegal, watchdog in
+                                each step, abort in each step, abort miss, abort in
+                                the last half-iteration with the completion ring
+                                full, small ring, hanging read and drain limit,
+                                watchdog pause, with the recovery time measured,
+                                and a soft error planted in the held hard
+                                decisions after the final CRC pass. The abort
+                                test also sweeps the ``ABORT`` write cycle by
+                                cycle over the admission of a job at K = 40 and
+                                6144, and the hang test hangs a descriptor read
+                                and aborts its job until the drain limit halts
+                                the engine
+``builtin_err_abort_wb_wait``   a turbo job aborted while it waits for the
+                                write-back of the job ahead, held by AWREADY and
+                                by the write responses, while the job behind it
+                                executes
+``builtin_err_abort_load_end``  the ``ABORT`` write swept cycle by cycle over the
+                                end of a load at K = 40 and 200
+``builtin_err_harq_stop``       a HARQ job stopped by ``ABORT`` and by the
+                                watchdog, each swept cycle by cycle from before
+                                its write-back to its first HARQ burst, with
+                                ``harq_written`` checked against the HARQ bursts
+                                seen on AW
+``tb_selftest``                 the AXI model and scoreboard catch planted faults
+==============================  ===================================================
 
 Unit testbenches and proofs
 ---------------------------

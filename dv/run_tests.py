@@ -46,7 +46,8 @@ ERROR_TESTS = ['builtin_err_bus', 'builtin_err_illegal', 'builtin_err_parity',
                'builtin_err_small_ring', 'builtin_err_hang', 'builtin_err_fatal',
                'builtin_err_inject_cpl', 'builtin_err_inject_hwr',
                'builtin_err_held_parity', 'builtin_err_inject_reads',
-               'builtin_err_slow_fetch', 'builtin_err_harq_stop']
+               'builtin_err_slow_fetch', 'builtin_err_harq_stop',
+               'builtin_err_abort_wb_wait', 'builtin_err_abort_load_end']
 ERROR_CATALOG = 'err_jobs'
 
 # scenario tests run again with a reset in mid-traffic, then from the start

@@ -356,8 +356,9 @@ def generate(case, name='case'):
                    'onward': job.later}[job.scope]
         slot = job.index % ring
         if client == 'load':
-            lo, data = job.source
-            job.error_range = ('read', lo, lo + round8(len(data)), resp)
+            job.error_range = ('read', *partial_range(job, job.source[0],
+                                                      len(job.source[1])),
+                               resp)
         elif client == 'output':
             if job.harq:
                 raise ValueError(f'job {job.index}: an output error on a job '

@@ -466,4 +466,121 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
     recover(SMALL, what);
     recover(MEDIUM, what);
   endtask
+  // A turbo job that has ended its execute step and waits for the write-back of the job ahead is
+  // aborted. The job behind it executes while the older write-back still reads its hard
+  // decisions, held back by AWREADY or by the write responses.
+  task test_abort_wb_wait();
+    logic [PTR_W-1:0] ahead;
+    logic [PTR_W-1:0] ptr;
+    logic [PTR_W-1:0] behind;
+    logic [PTR_W-1:0] last;
+    longint unsigned start;
+    longint unsigned loaded;
+    longint unsigned at;
+    int unsigned dones;
+    string what;
+
+    wfec_tb_top.u_axi.configure(20, 10, 0, 0, 0, 0, 0, 1);
+    for (int hold_aw = 1; hold_aw >= 0; hold_aw--) begin
+      what = (hold_aw != 0) ? "abort while waiting for write-back, AWREADY held" :
+          "abort while waiting for write-back, B held";
+      setup(3, 32'h0);
+      start  = cycle;
+      ahead  = place(LONG_LOAD);
+      ptr    = place(PARITY);
+      behind = place(MEDIUM);
+      last   = place(LONG_LOAD);
+      doorbell(at);
+      wait_event("r", source_end(LONG_LOAD) - 8, source_end(LONG_LOAD), start, loaded, what);
+      if (hold_aw != 0) wfec_tb_top.u_axi.set_hold_aw(1'b1);
+      else wfec_tb_top.u_axi.set_hold_b(1'b1);
+
+      // the job ahead and the aborted job end their execute steps
+      dones = 0;
+      for (int i = 0; i < WAIT_LIMIT && dones < 2; i++) begin
+        @(posedge i_clk);
+        if (wfec_tb_top.u_dut.u_iter.o_done) dones++;
+      end
+      check(dones == 2, {what, ": execute steps of the first two jobs did not end"});
+      repeat (300) @(posedge i_clk);
+      reg_expect(REG_CPL_TAIL, 32'h0, {what, ": no record before the abort"});
+      abort(ptr, at);
+
+      // the job behind executes while the write-back ahead is held
+      dones = 0;
+      for (int i = 0; i < WAIT_LIMIT && dones < 1; i++) begin
+        @(posedge i_clk);
+        if (wfec_tb_top.u_dut.u_iter.o_done) dones++;
+      end
+      check(dones == 1, {what, ": execute step of the job behind did not end"});
+      reg_expect(REG_CPL_TAIL, 32'h0, {what, ": no record while the write-back is held"});
+      @(negedge i_clk);
+      wfec_tb_top.u_axi.set_hold_aw(1'b0);
+      wfec_tb_top.u_axi.set_hold_b(1'b0);
+
+      wait_record(last, what);
+      check_clean(ahead, {what, ", job ahead"});
+      expect_error(ptr, CODE_ABORT, STEP_EXECUTE, what);
+      check_clean(behind, {what, ", job behind"});
+      check_clean(last, {what, ", last job"});
+      consume(last);
+      expect_no_irq_event(what);
+    end
+    recover(SMALL, what);
+  endtask
+
+  // The ABORT write is swept cycle by cycle over the end of the load step, so that some stops
+  // meet the load's last cycle.
+  task test_abort_load_end();
+    logic [PTR_W-1:0] ptr;
+    longint unsigned start;
+    longint unsigned posted;
+    longint unsigned loaded;
+    longint unsigned at;
+    int unsigned detail;
+    int unsigned steps[3];
+    string what;
+    string outcomes;
+
+    int unsigned jobs[2] = '{SMALL, PARITY};
+
+    foreach (steps[i]) steps[i] = 0;
+    foreach (jobs[j]) begin
+      int unsigned job;
+      job  = jobs[j];
+      what = $sformatf("abort at the end of the load of job %0d", job);
+
+      // timing of an undisturbed run
+      setup(3, 32'h0);
+      start = cycle;
+      ptr   = place(job);
+      doorbell(posted);
+      wait_record(ptr, what);
+      check_clean(ptr, {what, ", undisturbed run"});
+      consume(ptr);
+      loaded = first_event("r", source_end(job) - 8, source_end(job), start);
+      check(loaded != 0, {what, ": no last source beat"});
+
+      outcomes = "";
+      for (longint offset = -8; offset <= 24; offset++) begin
+        setup(3, 32'h0);
+        ptr = place(job);
+        doorbell(at);
+        // an APB write completes about three cycles after it is started
+        while (longint'(cycle) + 3 < longint'(at + loaded - posted) + offset) @(posedge i_clk);
+        abort(ptr, at);
+        wait_record(ptr, what);
+        check_error(ptr, CODE_ABORT, STEP_LOAD, STEP_EXECUTE, $sformatf(
+                    "%s, %0d cycles after the last source beat", what, offset), detail);
+        if (detail < 3) steps[detail]++;
+        outcomes = {outcomes, $sformatf(" %0d", detail)};
+        consume(ptr);
+        expect_no_irq_event(what);
+      end
+      figures.push_back($sformatf("%s: steps%s", what, outcomes));
+      recover(job, what);
+    end
+    check(steps[STEP_LOAD] > 0 && steps[STEP_EXECUTE] > 0,
+          "abort at the end of the load: the sweep did not cross the end of the load");
+  endtask
 endclass
