@@ -328,7 +328,11 @@ The CRC of half-iteration h is formed during half-iteration h + 1 from the
 hard-decision buffer that h wrote. Four partial remainders, one per segment,
 take eight bits a cycle each and are combined by multiplication by
 ``x**M mod g``. A third buffer holds the returned decisions for write-back
-while the next job executes.
+while the next job executes. A job takes the two buffers that are not held. A
+job stopped while it waits for its write-back leaves its buffer marked as held,
+so a load that starts while a write-back runs marks the write-back's buffer as
+held instead. The stopped job must have left its LLR half before that load
+could start, so the write-back's job is the only older one left.
 
 Viterbi decoder
 ---------------

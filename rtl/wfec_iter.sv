@@ -4,6 +4,9 @@ module wfec_iter
     input logic i_clk,
     input logic i_rst_n,
 
+    // load step of any job
+    input logic i_load_start,
+
     // execute step
     input  logic          i_start,
     input  job_t          i_job,
@@ -92,13 +95,15 @@ module wfec_iter
   logic stop_r;
   logic crc_on_r;
 
-  // hard-decision buffers: two for the running job, one held for write-back
+  // hard-decision buffers: two for the running job, one held for write-back, which the
+  // write-back in progress reads from wb_buf_r
   logic [BUF_W-1:0] buf_odd_r;
   logic [BUF_W-1:0] buf_even_r;
   logic [BUF_W-1:0] held_r;
   logic [BUF_W-1:0] wb_buf_r;
   logic [BUF_W-1:0] crc_buf_r;
   logic [BUF_W-1:0] write_buf;
+  logic pack_busy;
 
   // crc passes
   logic crc_start;
@@ -277,7 +282,11 @@ module wfec_iter
         buf_odd_r  <= (held_r == BUF_W'(0)) ? BUF_W'(1) : BUF_W'(0);
         buf_even_r <= (held_r == BUF_W'(2)) ? BUF_W'(1) : BUF_W'(2);
       end
+      // A job stopped while it waits for its write-back leaves held_r naming a buffer that no
+      // one reads. A load that starts while a write-back runs shows that only the write-back's
+      // job is left of the older ones, since the two jobs in flight fill both LLR halves.
       if (state_nxt == IT_DONE && state_r != IT_DRAIN) held_r <= write_buf;
+      else if (i_load_start && pack_busy) held_r <= wb_buf_r;
       if (i_wb_start) wb_buf_r <= held_r;
       if (crc_start) crc_buf_r <= write_buf;
     end
@@ -367,7 +376,6 @@ module wfec_iter
   // hard-decision buffers, unit a mod 8 of word a div 8, bit per bank
   logic pack_rd_en;
   logic [WADDR_W-1:0] pack_rd_addr;
-  logic pack_busy;
   logic [HD_BUFS-1:0] hd_en;
   logic [HD_BUFS-1:0] hd_we;
   logic [HD_BUFS-1:0] hd_inject;

@@ -438,6 +438,7 @@ module wfec_top
   wfec_iter u_iter (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_load_start     (load_start),
       .i_start          (exec_start[EXEC_ITER]),
       .i_job            (exec_job),
       .i_flush          (exec_flush),
