@@ -432,7 +432,10 @@ request is raised at the job start, and once more for the load at the end of
 the HARQ pass. A stop drops a request that has not been taken. A request that
 has been taken is flushed once and then drained until its done arrives,
 because the DMA can still deliver beats or responses for it. The step reports
-done only after every client is idle.
+done only after every client is idle. The combining buffers drop their open and
+queued slices while the step is stopped, because once it is idle the load port
+serves the half of a write-back. A stop in the last cycle of the drain takes
+the place of the drain's done, so the step still gives one done.
 
 Throughput
 ----------

@@ -413,8 +413,10 @@ module wfec_ratedm
       default: state_nxt = RDM_IDLE;
     endcase
 
+    // a stop in the last cycle of the drain drops its done, and RDM_STOP gives the one done
     if (stop_now) begin
       state_nxt = RDM_STOP;
+      done_nxt  = 1'b0;
       if (err_r == ERR_NONE && !i_flush) begin
         if (parity_hit) begin
           err_nxt        = ERR_PARITY;
@@ -581,6 +583,10 @@ module wfec_ratedm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (wb_buf_req[RAM_SYS].en || wb_buf_req[RAM_P1].en || wb_buf_req[RAM_P2].en) |->
       (state_r == RDM_IDLE));
+
+  // nothing is left queued for the load port once the step is done
+  wfec_ratedm_done_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> &wcb_idle);
 
   // the filler writes are never withdrawn, so nothing else may write in their cycles
   wfec_ratedm_fill_alone :

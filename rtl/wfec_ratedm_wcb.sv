@@ -123,11 +123,16 @@ module wfec_ratedm_wcb
     end
   end
 
+  // A stop drops the open slice and the queue, because the port may serve another job's half
+  // by the time the step is idle again.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       rest_r      <= '0;
       buf_valid_r <= 1'b0;
       buf_r       <= '0;
+    end else if (i_stop) begin
+      rest_r      <= '0;
+      buf_valid_r <= 1'b0;
     end else begin
       rest_r      <= rest_nxt;
       buf_valid_r <= buf_valid_nxt;
@@ -142,7 +147,7 @@ module wfec_ratedm_wcb
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
+      .i_clear(i_clear || i_stop),
       .i_push (push),
       .i_wdata(push_slice),
       .i_pop  (q_pop),
