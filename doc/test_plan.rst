@@ -144,8 +144,8 @@ test                            what it exercises
                                 the engine
 ``builtin_err_abort_wb_wait``   a turbo job aborted while it waits for the
                                 write-back of the job ahead, held by AWREADY and
-                                by the write responses, while the job behind it
-                                executes
+                                WREADY or by the write responses, while the job
+                                behind it executes
 ``builtin_err_abort_load_end``  the ``ABORT`` write swept cycle by cycle over the
                                 end of a load at K = 40 and 200
 ``builtin_err_harq_stop``       a HARQ job stopped by ``ABORT`` and by the

@@ -114,7 +114,7 @@ module wfec_tb_axi_mem
   int unsigned r_gap = 0;
   int unsigned b_gap = 0;
   bit hold_b = 1'b0;
-  bit hold_aw = 1'b0;
+  bit hold_writes = 1'b0;
   bit guard_writes = 1'b0;
   error_range_t write_ranges[$];
   logic [AXI_AW-1:0] watch_low = '0;
@@ -246,9 +246,9 @@ module wfec_tb_axi_mem
     hold_b = hold;
   endfunction
 
-  // AWREADY stays low from the next edge while held
-  function automatic void set_hold_aw(bit hold);
-    hold_aw = hold;
+  // AWREADY and WREADY stay low from the next edge while held
+  function automatic void set_hold_writes(bit hold);
+    hold_writes = hold;
   endfunction
 
   // B responses to bursts inside [low, high) are counted in watch_ok
@@ -449,7 +449,7 @@ module wfec_tb_axi_mem
         aw_count++;
         log_event(aw_log, i_awaddr, RESP_OKAY);
       end
-      o_awready <= !hold_aw && !rng_aw.chance(aw_stall);
+      o_awready <= !hold_writes && !rng_aw.chance(aw_stall);
 
       // write data, matched to addresses in order
       if (i_wvalid && o_wready) begin
@@ -460,7 +460,7 @@ module wfec_tb_axi_mem
         beat_queue.push_back(beat);
         w_beats++;
       end
-      o_wready <= !rng_w.chance(w_stall);
+      o_wready <= !hold_writes && !rng_w.chance(w_stall);
       while (write_queue.size() > 0 && beat_queue.size() > 0) begin
         write_beat_t beat;
         logic [AXI_AW-1:0] beat_addr;

@@ -468,7 +468,7 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
   endtask
   // A turbo job that has ended its execute step and waits for the write-back of the job ahead is
   // aborted. The job behind it executes while the older write-back still reads its hard
-  // decisions, held back by AWREADY or by the write responses.
+  // decisions, held back by AWREADY and WREADY or by the write responses.
   task test_abort_wb_wait();
     logic [PTR_W-1:0] ahead;
     logic [PTR_W-1:0] ptr;
@@ -481,18 +481,18 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
     string what;
 
     wfec_tb_top.u_axi.configure(20, 10, 0, 0, 0, 0, 0, 1);
-    for (int hold_aw = 1; hold_aw >= 0; hold_aw--) begin
-      what = (hold_aw != 0) ? "abort while waiting for write-back, AWREADY held" :
+    for (int hold_writes = 1; hold_writes >= 0; hold_writes--) begin
+      what = (hold_writes != 0) ? "abort while waiting for write-back, AWREADY and WREADY held" :
           "abort while waiting for write-back, B held";
       setup(3, 32'h0);
       start  = cycle;
       ahead  = place(LONG_LOAD);
       ptr    = place(PARITY);
       behind = place(MEDIUM);
-      last   = place(LONG_LOAD);
+      last   = place(LONG_EXEC);
       doorbell(at);
       wait_event("r", source_end(LONG_LOAD) - 8, source_end(LONG_LOAD), start, loaded, what);
-      if (hold_aw != 0) wfec_tb_top.u_axi.set_hold_aw(1'b1);
+      if (hold_writes != 0) wfec_tb_top.u_axi.set_hold_writes(1'b1);
       else wfec_tb_top.u_axi.set_hold_b(1'b1);
 
       // the job ahead and the aborted job end their execute steps
@@ -515,11 +515,12 @@ class wfec_tb_err_aborts extends wfec_tb_err_firmware;
       check(dones == 1, {what, ": execute step of the job behind did not end"});
       reg_expect(REG_CPL_TAIL, 32'h0, {what, ": no record while the write-back is held"});
       @(negedge i_clk);
-      wfec_tb_top.u_axi.set_hold_aw(1'b0);
+      wfec_tb_top.u_axi.set_hold_writes(1'b0);
       wfec_tb_top.u_axi.set_hold_b(1'b0);
 
-      wait_record(last, what);
+      wait_record(ahead, what);
       check_clean(ahead, {what, ", job ahead"});
+      wait_record(last, what);
       expect_error(ptr, CODE_ABORT, STEP_EXECUTE, what);
       check_clean(behind, {what, ", job behind"});
       check_clean(last, {what, ", last job"});

@@ -213,7 +213,7 @@ class wfec_tb_err_firmware;
     wfec_tb_top.u_axi.clear_errors();
     wfec_tb_top.u_axi.clear_hangs();
     wfec_tb_top.u_axi.set_hold_b(1'b0);
-    wfec_tb_top.u_axi.set_hold_aw(1'b0);
+    wfec_tb_top.u_axi.set_hold_writes(1'b0);
     wfec_tb_top.u_axi.start_log();
     reg_write(REG_DESC_BASE, DESC_BASE);
     reg_write(REG_CPL_BASE, CPL_BASE);
