@@ -331,7 +331,11 @@ The CRC of half-iteration h is formed during half-iteration h + 1 from the
 hard-decision buffer that h wrote. Four partial remainders, one per segment,
 take eight bits a cycle each and are combined by multiplication by
 ``x**M mod g``. A third buffer holds the returned decisions for write-back
-while the next job executes.
+while the next job executes. A job takes the two buffers that are not held. A
+job stopped while it waits for its write-back leaves its buffer marked as held,
+so a load that starts while a write-back runs marks the write-back's buffer as
+held instead. The stopped job must have left its LLR half before that load
+could start, so the write-back's job is the only older one left.
 
 Viterbi decoder
 ---------------
@@ -431,7 +435,10 @@ request is raised at the job start, and once more for the load at the end of
 the HARQ pass. A stop drops a request that has not been taken. A request that
 has been taken is flushed once and then drained until its done arrives,
 because the DMA can still deliver beats or responses for it. The step reports
-done only after every client is idle.
+done only after every client is idle. The combining buffers drop their open and
+queued slices while the step is stopped, because once it is idle the load port
+serves the half of a write-back. A stop in the last cycle of the drain takes
+the place of the drain's done, so the step still gives one done.
 
 Throughput
 ----------

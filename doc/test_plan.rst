@@ -101,6 +101,9 @@ test                          what it exercises
 ``enc_tc``, ``enc_cc``        encoders with output rate matching
 ``enc_illegal``               encoder admission checks
 ``enc_k6144_alone``           the largest turbo encode alone, for its time
+``enc_after_load_stop``       a convolutional encode whose write-back waits
+                              for a turbo load that ends with SLVERR on one of
+                              its bursts 6 to 11, sixty pairs on a ring of two
 ``roundtrip``                 encoder output written by the engine, turned into
                               LLRs by the testbench and decoded by the engine
 ``harq_*``                    two attempts, saturated values of opposite sign, a
@@ -143,6 +146,12 @@ test                              what it exercises
                                   6144, and the hang test hangs a descriptor read
                                   and aborts its job until the drain limit halts
                                   the engine
+``builtin_err_abort_wb_wait``     a turbo job aborted while it waits for the
+                                  write-back of the job ahead, held by AWREADY and
+                                  WREADY or by the write responses, while the job
+                                  behind it executes
+``builtin_err_abort_load_end``    the ``ABORT`` write swept cycle by cycle over the
+                                  end of a load at K = 40 and 200
 ``builtin_err_harq_stop``         a HARQ job stopped by ``ABORT`` and by the
                                   watchdog, each swept cycle by cycle from before
                                   its write-back to its first HARQ burst, with

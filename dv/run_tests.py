@@ -48,7 +48,8 @@ ERROR_TESTS = ['builtin_err_bus', 'builtin_err_illegal', 'builtin_err_parity',
                'builtin_err_held_parity', 'builtin_err_inject_reads',
                'builtin_err_slow_fetch', 'builtin_err_harq_stop',
                'builtin_err_out_stop', 'builtin_err_out_stop_short',
-               'builtin_err_out_inject_stop', 'builtin_err_harq_write_stop']
+               'builtin_err_out_inject_stop', 'builtin_err_harq_write_stop',
+               'builtin_err_abort_wb_wait', 'builtin_err_abort_load_end']
 ERROR_CATALOG = 'err_jobs'
 
 # stops and write errors, with their jobs from this case

@@ -127,6 +127,7 @@ module wfec_tb_axi_mem
   longint unsigned aw_held_cycle = 0;
   logic awready_r;
   bit aw_catch;
+  bit hold_writes = 1'b0;
   bit guard_writes = 1'b0;
   error_range_t write_ranges[$];
   logic [AXI_AW-1:0] watch_low = '0;
@@ -307,6 +308,11 @@ module wfec_tb_axi_mem
   // ARREADY low for the next cycles
   function automatic void set_hold_ar(int unsigned cycles);
     ar_hold = cycles;
+  endfunction
+
+  // AWREADY and WREADY stay low from the next edge while held
+  function automatic void set_hold_writes(bit hold);
+    hold_writes = hold;
   endfunction
 
   // B responses to bursts inside [low, high) are counted in watch_ok
@@ -557,7 +563,7 @@ module wfec_tb_axi_mem
         aw_count++;
         log_event(aw_log, i_awaddr, RESP_OKAY);
       end
-      awready_r <= !rng_aw.chance(aw_stall);
+      awready_r <= !hold_writes && !rng_aw.chance(aw_stall);
 
       // write data, matched to addresses in order
       if (i_wvalid && o_wready) begin
@@ -569,7 +575,7 @@ module wfec_tb_axi_mem
         beat_queue.push_back(beat);
         w_beats++;
       end
-      o_wready <= !rng_w.chance(w_stall);
+      o_wready <= !hold_writes && !rng_w.chance(w_stall);
       while (write_queue.size() > 0 && beat_queue.size() > 0) begin
         write_beat_t beat;
         logic [AXI_AW-1:0] beat_addr;

@@ -152,6 +152,8 @@ module wfec_tb_err
       "builtin_err_abort":           aborts.test_abort();
       "builtin_err_abort_full":      aborts.test_abort_full();
       "builtin_err_abort_miss":      aborts.test_abort_miss();
+      "builtin_err_abort_wb_wait":   aborts.test_abort_wb_wait();
+      "builtin_err_abort_load_end":  aborts.test_abort_load_end();
       "builtin_err_harq_stop":       aborts.test_harq_stop();
       "builtin_err_inject_hwr":      aborts.test_inject_hwr();
       "builtin_err_small_ring":      aborts.test_small_ring();
