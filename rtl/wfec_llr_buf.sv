@@ -23,6 +23,7 @@ module wfec_llr_buf
   llr_rsp_t ram_rsp[HALVES][LLR_RAMS];
   logic [LLR_RAMS-1:0] inject_ram;
   logic [LLR_RAMS-1:0] ram_written;
+  logic inject_taken_r;
   llr_load_req_t port_req_r;
   llr_port_req_t port_req_word;
   logic [LLR_RAMS-1:0] port_en_r;
@@ -91,15 +92,25 @@ module wfec_llr_buf
   end
 
   // parity injection on the next write to the group
+  // The taken flag is registered, because the write may come from the execute port in the same
+  // cycle. The controller clears the group a cycle later, so the cycle after a take is skipped.
   always_comb begin
     for (int r = 0; r < LLR_RAMS; r++) begin
       ram_written[r] = (ram_req[0][r].en && ram_req[0][r].we) ||
           (ram_req[1][r].en && ram_req[1][r].we);
-      inject_ram[r] = (i_inject_group == ram_group_e'(GRP_LLR_SYS + 4'(r)));
+      inject_ram[r] = (i_inject_group == ram_group_e'(GRP_LLR_SYS + 4'(r))) && !inject_taken_r;
     end
   end
 
-  assign o_inject_taken = |(inject_ram & ram_written);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inject_taken_r <= 1'b0;
+    end else begin
+      inject_taken_r <= |(inject_ram & ram_written);
+    end
+  end
+
+  assign o_inject_taken = inject_taken_r;
 
   // rams
   for (genvar h = 0; h < HALVES; h++) begin : g_half
