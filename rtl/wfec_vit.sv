@@ -68,8 +68,11 @@ module wfec_vit
   logic [STEP_W-1:0] last_step_r;
   logic [3:0] max_iter_r;
   logic rate3_r;
+  logic [2:0][STATE_W:0] gen_r;
+  logic clear_r;
 
   logic busy;
+  logic fault;
   logic abort;
   logic llr_err;
   logic [3:0] llr_err_group;
@@ -96,7 +99,8 @@ module wfec_vit
   logic [GROUP_W-1:0] tb_group;
 
   assign busy  = !(state_r inside {VIT_IDLE, VIT_DONE});
-  assign abort = busy && (i_flush || llr_err || surv_err);
+  assign fault = busy && (llr_err || surv_err);
+  assign abort = fault || (busy && i_flush);
 
   // sequencer
   always_comb begin
@@ -217,6 +221,19 @@ module wfec_vit
       last_step_r <= STEP_W'(i_job.k - K_W'(1));
       max_iter_r  <= i_job.max_iter;
       rate3_r     <= i_job.cc_rate;
+      gen_r[0]    <= i_job.g0;
+      gen_r[1]    <= i_job.g1;
+      gen_r[2]    <= i_job.cc_rate ? i_job.g2 : '0;
+    end
+  end
+
+  // The metric array is a layout part of its own, so its clear and generators come from flops,
+  // a cycle after the start. The first acs cycle is at least a group later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= i_start && state_r == VIT_IDLE;
     end
   end
 
@@ -228,7 +245,9 @@ module wfec_vit
   logic [LLR_RAMS-1:0] llr_rerr_r;
 
   // The request is decided a cycle ahead from the sequencer's next state, so the port is driven
-  // from flops and the abort gate alone.
+  // from flops and the fault gate alone. A flush does not gate it, so that no path runs from the
+  // flush input to the port. The read of that cycle is dropped, because the unit has left
+  // VIT_PREP and VIT_RUN before its data returns.
   logic fetch_due_r;
   logic [STEP_W-1:0] fetch_step_r;
 
@@ -244,7 +263,7 @@ module wfec_vit
   end
 
   assign fetch_step = fetch_step_r;
-  assign fetch = fetch_due_r && !abort;
+  assign fetch = fetch_due_r && !fault;
 
   always_comb begin
     o_buf_req = '0;
@@ -303,15 +322,11 @@ module wfec_vit
   end
 
   logic [DEC_W-1:0] dec;
-  logic [2:0][STATE_W:0] gen;
 
   // The abort stays out of the acs enable, which reaches every metric flop. A step taken in the
   // cycle of an abort is never read, because the next job clears the metrics.
   assign acs_run = state_r == VIT_RUN;
   assign acs_en  = acs_run && !abort;
-  assign gen[0]  = i_job.g0;
-  assign gen[1]  = i_job.g1;
-  assign gen[2]  = i_job.cc_rate ? i_job.g2 : '0;
 
   // metric array and best state search
   wfec_vit_metric #(
@@ -320,8 +335,8 @@ module wfec_vit
   ) u_metric (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (i_start && state_r == VIT_IDLE),
-      .i_gen       (gen),
+      .i_clear     (clear_r),
+      .i_gen       (gen_r),
       .i_bm_load   (llr_valid_r && busy),
       .i_llr       (llr_r),
       .i_acs       (acs_run),
@@ -345,6 +360,7 @@ module wfec_vit
   logic [SURV_AW-1:0] surv_addr;
   logic [DEC_W-1:0] surv_rdata;
   logic surv_rerr;
+  logic inject_group_r;
   logic inject_armed_r;
   logic inject_surv;
 
@@ -361,15 +377,19 @@ module wfec_vit
     dec_addr_r <= {step_r, group_r};
   end
 
+  // The group is registered so that the taken flag depends on no input. The cycle after a take
+  // is skipped, because the controller clears the group only then.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      inject_group_r <= 1'b0;
       inject_armed_r <= 1'b1;
     end else begin
+      inject_group_r <= i_inject_group == GRP_SURVIVOR;
       inject_armed_r <= !o_inject_taken;
     end
   end
 
-  assign inject_surv = dec_valid_r && inject_armed_r && i_inject_group == GRP_SURVIVOR;
+  assign inject_surv = dec_valid_r && inject_armed_r && inject_group_r;
   assign o_inject_taken = inject_surv;
 
   assign tb_group = (rd_count_r == '0) ? end_state_r[6:5] :
