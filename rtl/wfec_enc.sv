@@ -96,6 +96,7 @@ module wfec_enc
 
   // errors
   logic stop_now;
+  logic fault;
   logic parity_hit;
   err_code_e err_r, err_nxt;
   logic [7:0] err_detail_r, err_detail_nxt;
@@ -170,7 +171,7 @@ module wfec_enc
       ENC_SEED: issue = !walk_end_r;
       default: issue = 1'b0;
     endcase
-    if (stop_now) issue = 1'b0;
+    if (fault) issue = 1'b0;
   end
 
   always_comb begin
@@ -203,7 +204,7 @@ module wfec_enc
   end
 
   // interleaved copy of the block into p2
-  assign gen_take = (state_r == ENC_COPY) && copy_active_r && i_gen_valid && !stop_now;
+  assign gen_take = (state_r == ENC_COPY) && copy_active_r && i_gen_valid && !fault;
 
   always_comb begin
     copy_active_nxt = copy_active_r;
@@ -244,7 +245,7 @@ module wfec_enc
     end
 
     // writes land on odd walk cycles, so they never meet a read of the same ram
-    if (stage_r.valid && !stop_now) begin
+    if (stage_r.valid && !fault) begin
       unique case (state_r)
         ENC_COPY: begin
           if (stage_r.copy_step[LO_W-1:0] == '1 || stage_r.last) begin
@@ -403,8 +404,12 @@ module wfec_enc
   end
 
   // parity errors on consumed entries, systematic first
+  // The requests are gated by the unit's own fault only, so that no path runs from the flush
+  // input to the buffer port. What a flushed job reads or writes in that cycle goes to its own
+  // half, and the pipeline is cleared behind it.
   assign parity_hit = stage_r.valid && (sys_err_r || p2_err_r);
-  assign stop_now   = (state_r != ENC_IDLE) && (state_r != ENC_DONE) && (i_flush || parity_hit);
+  assign fault      = (state_r != ENC_IDLE) && (state_r != ENC_DONE) && parity_hit;
+  assign stop_now   = fault || ((state_r != ENC_IDLE) && (state_r != ENC_DONE) && i_flush);
 
   // step sequence
   always_comb begin
