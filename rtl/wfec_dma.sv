@@ -129,8 +129,12 @@ module wfec_dma
   localparam int unsigned HWR_DEPTH = 16;
 
   logic ready_r;
+  ram_group_e inject_group_r;
+  logic inject_skip_r;
   logic rd_inject_taken;
   logic wr_inject_taken;
+  logic hwr_burst;
+  logic hwr_burst_r;
   logic cpl_err;
   logic cpl_parity;
 
@@ -138,6 +142,19 @@ module wfec_dma
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) ready_r <= 1'b0;
     else ready_r <= 1'b1;
+  end
+
+  // The injection group is registered like in the other units, so that every taken flag refers
+  // to the group of the cycle before. The cycle after a take is skipped, because the controller
+  // clears the group only then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inject_group_r <= GRP_NONE;
+      inject_skip_r  <= 1'b0;
+    end else begin
+      inject_group_r <= i_inject_group;
+      inject_skip_r  <= o_inject_taken;
+    end
   end
 
   assign o_rready = ready_r;
@@ -191,7 +208,7 @@ module wfec_dma
       .o_hrd_err        (o_hrd_err),
       .o_hrd_resp       (o_hrd_resp),
       .i_hrd_flush      (i_hrd_flush),
-      .i_inject         (i_inject_group == GRP_DMA),
+      .i_inject         (inject_group_r == GRP_DMA && !inject_skip_r),
       .o_inject_taken   (rd_inject_taken)
   );
 
@@ -253,10 +270,10 @@ module wfec_dma
       .o_hwr_err       (o_hwr_err),
       .o_hwr_resp      (o_hwr_resp),
       .o_hwr_parity    (o_hwr_parity),
-      .o_hwr_burst     (o_hwr_burst),
+      .o_hwr_burst     (hwr_burst),
       .i_hwr_flush     (i_hwr_flush),
-      .i_inject        (i_inject_group == GRP_DMA_WR),
-      .i_inject_cpl    (i_inject_group == GRP_CPL),
+      .i_inject        (inject_group_r == GRP_DMA_WR && !inject_skip_r),
+      .i_inject_cpl    (inject_group_r == GRP_CPL && !inject_skip_r),
       .o_inject_taken  (wr_inject_taken)
   );
 
@@ -264,6 +281,16 @@ module wfec_dma
 
   // a completion record that fails its parity check halts the engine like a failed record write
   assign o_cpl_err = cpl_err || cpl_parity;
+
+  // The burst flag follows the address handshake a cycle later, so that i_awready does not reach
+  // the rate de-matcher in the same cycle. The write-back it marks lasts until the burst's
+  // response.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) hwr_burst_r <= 1'b0;
+    else hwr_burst_r <= hwr_burst;
+  end
+
+  assign o_hwr_burst = hwr_burst_r;
 
 `ifndef SYNTHESIS
   // readies high whenever out of reset
