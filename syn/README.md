@@ -51,10 +51,36 @@ and macros not counted) before its long stages.
 | Figure | Value |
 |---|---|
 | clock `core_clock` on `i_clk` | 12.5 ns |
-| input delay, max and min | 3.0 ns, 0.5 ns |
-| output delay, max and min | 3.0 ns, 0.5 ns |
+| clock uncertainty, setup and hold | 0.25 ns, 0.10 ns |
+| driving cell of every input | `sg13g2_buf_4` |
+| load on every output | 0.010 pF |
+| block ports, input delay, max and min | 3.0 ns, 0.5 ns |
+| block ports, output delay, max and min | 3.0 ns, 0.5 ns |
+| ports between parts, input delay, max and min | 3.0 ns, 0.5 ns |
+| ports between parts, output delay, max and min | 9.5 ns, -0.5 ns |
 | corners | slow (1.08 V, 125 C), fast (1.32 V, -40 C; SRAM -55 C) |
 | hold repair margin | 0.2 ns |
+
+The block ports (APB, AXI and `o_irq`) are met by the integration. A port between parts is
+every port of `wfec_siso` and `wfec_vit_metric`, every port of the rest of `wfec_vit`, and every
+port that `cut.tcl` makes from the pin of a unit cut out, apart from the clock and the reset. Its
+input and output delays add up to the period. The driving part must bring the signal out within
+3.0 ns of the clock edge and hold it for 0.5 ns after the edge, and the receiving part is timed
+with the same figures.
+
+A path from a register of one part to a register of another therefore meets the period in the
+assembled engine when both parts pass, provided that no part has a combinational path from an
+input that comes from another part to an output that goes to another part. Such a path is timed
+against 12.5 ns of port delay and cannot pass. No unit has one: every unit output that goes to
+another part is decided by the unit's registers and by inputs from its own part. A cut part
+still holds the top level's own gates and the nets that join the pins of two units cut out, or a
+block port and such a pin (for example `u_ctrl_o_exec_start` to `u_vit_i_start` in `rest_ie`).
+Where these join an input from another part to an output to another part, they form such paths,
+which the run reports as failures although the assembled engine has each gate and net only once.
+
+Two conditions are not checked by any run. The clock trees of the parts are built apart, so the
+skew between the clock pins of two parts must stay within the clock uncertainty (0.25 ns for
+setup, 0.10 ns for hold). The wire between two parts belongs to neither run and is not timed.
 
 The layout runs carry no timing exception. The `wfec_siso` run skips the flow's
 repair after global routing (`SKIP_INCREMENTAL_REPAIR`), because that repair
