@@ -82,12 +82,14 @@ module wfec_llr_buf_miter
       assume (u_gold.port_req_half_r == u_mutant.port_req_half_r);
       assume (u_gold.port_en_r == u_mutant.port_en_r);
       assume (u_gold.port_req_r == u_mutant.port_req_r);
+      assume (u_gold.inject_taken_r == u_mutant.inject_taken_r);
     end else begin
       assert (u_gold.exec_half_r == u_mutant.exec_half_r);
       assert (u_gold.port_half_r == u_mutant.port_half_r);
       assert (u_gold.port_req_half_r == u_mutant.port_req_half_r);
       assert (u_gold.port_en_r == u_mutant.port_en_r);
       assert (u_gold.port_req_r == u_mutant.port_req_r);
+      assert (u_gold.inject_taken_r == u_mutant.inject_taken_r);
     end
   end
 
