@@ -129,8 +129,7 @@ module wfec_dma
   localparam int unsigned HWR_DEPTH = 16;
 
   logic ready_r;
-  ram_group_e inject_group_r;
-  logic inject_skip_r;
+  logic inject_taken_r;
   logic rd_inject_taken;
   logic wr_inject_taken;
   logic hwr_burst;
@@ -144,16 +143,13 @@ module wfec_dma
     else ready_r <= 1'b1;
   end
 
-  // The injection group is registered like in the other units, so that every taken flag refers
-  // to the group of the cycle before. The cycle after a take is skipped, because the controller
-  // clears the group only then.
+  // The taken flag is registered like in the other units. The controller clears the group a
+  // cycle after the flag, so the cycle after a take is skipped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      inject_group_r <= GRP_NONE;
-      inject_skip_r  <= 1'b0;
+      inject_taken_r <= 1'b0;
     end else begin
-      inject_group_r <= i_inject_group;
-      inject_skip_r  <= o_inject_taken;
+      inject_taken_r <= rd_inject_taken || wr_inject_taken;
     end
   end
 
@@ -208,7 +204,7 @@ module wfec_dma
       .o_hrd_err        (o_hrd_err),
       .o_hrd_resp       (o_hrd_resp),
       .i_hrd_flush      (i_hrd_flush),
-      .i_inject         (inject_group_r == GRP_DMA && !inject_skip_r),
+      .i_inject         (i_inject_group == GRP_DMA && !inject_taken_r),
       .o_inject_taken   (rd_inject_taken)
   );
 
@@ -272,12 +268,12 @@ module wfec_dma
       .o_hwr_parity    (o_hwr_parity),
       .o_hwr_burst     (hwr_burst),
       .i_hwr_flush     (i_hwr_flush),
-      .i_inject        (inject_group_r == GRP_DMA_WR && !inject_skip_r),
-      .i_inject_cpl    (inject_group_r == GRP_CPL && !inject_skip_r),
+      .i_inject        (i_inject_group == GRP_DMA_WR && !inject_taken_r),
+      .i_inject_cpl    (i_inject_group == GRP_CPL && !inject_taken_r),
       .o_inject_taken  (wr_inject_taken)
   );
 
-  assign o_inject_taken = rd_inject_taken || wr_inject_taken;
+  assign o_inject_taken = inject_taken_r;
 
   // a completion record that fails its parity check halts the engine like a failed record write
   assign o_cpl_err = cpl_err || cpl_parity;

@@ -210,24 +210,24 @@ module wfec_iter_step
   assign o_hard_addr = out_tag_r.addr;
 
   // parity injection, one write access only
-  // The group is registered so that the taken flag depends on no input. The cycle after a take
-  // is skipped, because the controller clears the group only then.
-  ram_group_e inject_group_r;
+  // The taken flag is registered so that no path runs from the group input to the port. The
+  // controller clears the group a cycle after the flag, so the cycle after a take is skipped.
   logic inject_armed_r;
+  logic inject_taken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      inject_group_r <= GRP_NONE;
       inject_armed_r <= 1'b1;
+      inject_taken_r <= 1'b0;
     end else begin
-      inject_group_r <= i_inject_group;
-      inject_armed_r <= !o_inject_taken;
+      inject_armed_r <= !(inject_extr || o_inject_hard);
+      inject_taken_r <= inject_extr || o_inject_hard;
     end
   end
 
-  assign inject_extr    = extr_we && inject_armed_r && inject_group_r == GRP_EXTR;
-  assign o_inject_hard  = o_hard_we && inject_armed_r && inject_group_r == GRP_HARD;
-  assign o_inject_taken = inject_extr || o_inject_hard;
+  assign inject_extr    = extr_we && inject_armed_r && i_inject_group == GRP_EXTR;
+  assign o_inject_hard  = o_hard_we && inject_armed_r && i_inject_group == GRP_HARD;
+  assign o_inject_taken = inject_taken_r;
 
 `ifndef SYNTHESIS
   function automatic logic banks_distinct(input logic [LANES-1:0][1:0] bank);

@@ -360,7 +360,7 @@ module wfec_vit
   logic [SURV_AW-1:0] surv_addr;
   logic [DEC_W-1:0] surv_rdata;
   logic surv_rerr;
-  logic inject_group_r;
+  logic inject_taken_r;
   logic inject_armed_r;
   logic inject_surv;
 
@@ -377,20 +377,20 @@ module wfec_vit
     dec_addr_r <= {step_r, group_r};
   end
 
-  // The group is registered so that the taken flag depends on no input. The cycle after a take
-  // is skipped, because the controller clears the group only then.
+  // The taken flag is registered so that no path runs from the group input to the port. The
+  // controller clears the group a cycle after the flag, so the cycle after a take is skipped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      inject_group_r <= 1'b0;
       inject_armed_r <= 1'b1;
+      inject_taken_r <= 1'b0;
     end else begin
-      inject_group_r <= i_inject_group == GRP_SURVIVOR;
-      inject_armed_r <= !o_inject_taken;
+      inject_armed_r <= !inject_surv;
+      inject_taken_r <= inject_surv;
     end
   end
 
-  assign inject_surv = dec_valid_r && inject_armed_r && inject_group_r;
-  assign o_inject_taken = inject_surv;
+  assign inject_surv = dec_valid_r && inject_armed_r && i_inject_group == GRP_SURVIVOR;
+  assign o_inject_taken = inject_taken_r;
 
   assign tb_group = (rd_count_r == '0) ? end_state_r[6:5] :
                     (rd_count_r == (STEP_W + 1)'(1)) ? end_state_r[5:4] :
