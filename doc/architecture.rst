@@ -99,6 +99,8 @@ module                contents
 ``wfec_ctrl_fetch``   descriptor prefetch of up to four entries, descriptor bus
                       errors, abort and drain limit of fetched entries
 ``wfec_ctrl_admit``   field decode, admission checks, interleaver check
+``wfec_ctrl_err``     registered error capture of the DMA's load, HARQ read,
+                      output and HARQ write clients, one strobe per new error
 ``wfec_ctrl_seq``     Load, Execute and Write-back over the two buffer halves,
                       watchdog, abort and drain limit of jobs in a step
 ``wfec_ctrl_cpl``     four-entry record buffer and completion writer
@@ -126,6 +128,20 @@ can stop the job in that cycle, and an ``ABORT`` write holds every move. Because
 most one of them takes it, and abort miss is set when none does. The write also
 holds admission and step moves for that cycle, so a job never passes from one
 part to the next while the abort is decided.
+
+A job's error is taken in the cycle it is seen, not with the done of the unit,
+which comes only after the outstanding bursts have returned. A read or write
+error response and a failed write word reach ``wfec_ctrl_seq`` from the DMA's
+error capture one cycle after the DMA records them, and are charged to the job
+in the Load or Write-back step. The parity errors that the rate de-matcher finds
+in its load or its write-back are taken from its result while the step runs.
+Errors of the Execute units and of the hard-decision and survivor reads of
+write-back still arrive with the unit's done. The first error sets the code and
+starts the drain timer, and a later error, abort or watchdog expiry changes
+nothing. The one exception follows the specification: a failed write word
+replaces an error response of the same request. The flushes to the step units
+are registered, so no unit's done reaches another unit's flush in the same
+cycle, and a unit can see its flush in the cycle of its own done.
 
 A halt starts on a completion write error or on a drain limit in the prefetch
 queue or a half. It is reported at once. The parts stop, and once every unit

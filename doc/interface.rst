@@ -675,7 +675,10 @@ cycles.
 Errors, abort and watchdog
 --------------------------
 
-The first error of a job decides its code.
+The first error of a job decides its code. An error counts from the cycle in
+which it is seen (a bus error at its response, a parity error when the word is
+read), not from the end of the step, so an abort or a watchdog expiry while the
+stopped job waits for its outstanding responses changes nothing.
 
 ======  ===============  ======================================================
 code    cause            err_detail

@@ -15,6 +15,7 @@ rtl/wfec_dma_wr.sv
 rtl/wfec_dma.sv
 rtl/wfec_ctrl_fetch.sv
 rtl/wfec_ctrl_admit.sv
+rtl/wfec_ctrl_err.sv
 rtl/wfec_ctrl_seq.sv
 rtl/wfec_ctrl_regs.sv
 rtl/wfec_ctrl_halt.sv

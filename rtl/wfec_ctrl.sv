@@ -67,6 +67,18 @@ module wfec_ctrl
     input  logic          [WB_UNITS-1:0] i_wb_done,
     input  stage_result_t [WB_UNITS-1:0] i_wb_result,
 
+    // error capture of the dma's job clients
+    input logic       i_load_err,
+    input logic [1:0] i_load_resp,
+    input logic       i_hrd_err,
+    input logic [1:0] i_hrd_resp,
+    input logic       i_out_err,
+    input logic [1:0] i_out_resp,
+    input logic       i_out_parity,
+    input logic       i_hwr_err,
+    input logic [1:0] i_hwr_resp,
+    input logic       i_hwr_parity,
+
     // parity injection
     output ram_group_e o_inject_group,
     input  logic       i_inject_taken
@@ -129,6 +141,10 @@ module wfec_ctrl
   logic [HALVES-1:0][ROB_W-1:0] seq_rec_index;
   cpl_t [HALVES-1:0] seq_rec;
   logic seq_abort_hit, seq_hang, seq_busy, seq_draining;
+  logic load_err, wb_err, wb_err_same;
+  logic [7:0] load_err_detail, wb_err_detail;
+  err_code_e wb_err_code;
+  logic [3:0] wb_err_client;
 
   assign abort_miss = wr_abort && !(fetch_abort_hit || adm_abort_hit || seq_abort_hit);
   assign hang = fetch_hang || seq_hang;
@@ -313,6 +329,28 @@ module wfec_ctrl
       .o_busy       (adm_busy)
   );
 
+  wfec_ctrl_err u_err (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load_err   (i_load_err),
+      .i_load_resp  (i_load_resp),
+      .i_hrd_err    (i_hrd_err),
+      .i_hrd_resp   (i_hrd_resp),
+      .i_out_err    (i_out_err),
+      .i_out_resp   (i_out_resp),
+      .i_out_parity (i_out_parity),
+      .i_hwr_err    (i_hwr_err),
+      .i_hwr_resp   (i_hwr_resp),
+      .i_hwr_parity (i_hwr_parity),
+      .o_load_err   (load_err),
+      .o_load_detail(load_err_detail),
+      .o_wb_err     (wb_err),
+      .o_wb_code    (wb_err_code),
+      .o_wb_detail  (wb_err_detail),
+      .o_wb_same    (wb_err_same),
+      .o_wb_client  (wb_err_client)
+  );
+
   wfec_ctrl_seq #(
       .ROB_W (ROB_W),
       .HALVES(HALVES)
@@ -343,6 +381,8 @@ module wfec_ctrl
       .o_load_flush (o_load_flush),
       .i_load_done  (i_load_done),
       .i_load_result(i_load_result),
+      .i_load_err   (load_err),
+      .i_load_err_detail(load_err_detail),
       .o_exec_start (o_exec_start),
       .o_exec_job   (o_exec_job),
       .o_exec_half  (o_exec_half),
@@ -353,7 +393,12 @@ module wfec_ctrl
       .o_wb_job     (o_wb_job),
       .o_wb_flush   (o_wb_flush),
       .i_wb_done    (i_wb_done),
-      .i_wb_result  (i_wb_result)
+      .i_wb_result  (i_wb_result),
+      .i_wb_err     (wb_err),
+      .i_wb_err_code(wb_err_code),
+      .i_wb_err_detail(wb_err_detail),
+      .i_wb_err_same(wb_err_same),
+      .i_wb_err_client(wb_err_client)
   );
 
   logic [1:0] unused_cpl_resp;

@@ -38,6 +38,8 @@ module wfec_ctrl_seq
     output logic          o_load_flush,
     input  logic          i_load_done,
     input  stage_result_t i_load_result,
+    input  logic          i_load_err,
+    input  logic [   7:0] i_load_err_detail,
 
     // execute step
     output logic          [EXEC_UNITS-1:0] o_exec_start,
@@ -52,7 +54,12 @@ module wfec_ctrl_seq
     output job_t                         o_wb_job,
     output logic                         o_wb_flush,
     input  logic          [WB_UNITS-1:0] i_wb_done,
-    input  stage_result_t [WB_UNITS-1:0] i_wb_result
+    input  stage_result_t [WB_UNITS-1:0] i_wb_result,
+    input  logic                         i_wb_err,
+    input  err_code_e                    i_wb_err_code,
+    input  logic          [         7:0] i_wb_err_detail,
+    input  logic                         i_wb_err_same,
+    input  logic          [         3:0] i_wb_err_client
 );
 
   localparam int unsigned UNITS = EXEC_UNITS;
@@ -121,9 +128,13 @@ module wfec_ctrl_seq
   stage_result_t [UNITS-1:0] res[HALVES];
   stage_result_t info_now[HALVES];
   logic [HALVES-1:0] has_err, unit_err, abort_hit, abort_apply, wdog_fire, err_set;
-  logic [HALVES-1:0] forming, flush, hang, to_exec, to_wb;
-  err_code_e unit_code[HALVES], set_code[HALVES];
-  logic [7:0] unit_detail[HALVES], set_detail[HALVES];
+  logic [HALVES-1:0] early_err, new_err, replace, forming, flush, hang, to_exec, to_wb;
+  err_code_e unit_code[HALVES], early_code[HALVES], new_code[HALVES], set_code[HALVES];
+  err_code_e rec_code[HALVES];
+  logic [7:0] unit_detail[HALVES], early_detail[HALVES], new_detail[HALVES], set_detail[HALVES];
+  logic [7:0] rec_detail[HALVES];
+  logic [HALVES-1:0] load_live, wb_live;
+  logic load_flush_r, exec_flush_r, wb_flush_r;
   logic wb_port_start;
   logic take;
 
@@ -202,21 +213,58 @@ module wfec_ctrl_seq
       end
 
       has_err[h] = err_r[h] != ERR_NONE;
+
+      // Errors are taken when they are seen, not with the unit's done, which waits for the
+      // outstanding bursts. A unit clears its result at its start, so that cycle is skipped.
+      load_live[h] = busy_r[h] && step_r[h] == STEP_LOAD && pend_r[h][LOAD_UNIT] &&
+          !starting_r[h];
+      wb_live[h] = busy_r[h] && step_r[h] == STEP_WB && pend_r[h] != '0 && !starting_r[h];
+      early_err[h] = 1'b0;
+      early_code[h] = ERR_NONE;
+      early_detail[h] = '0;
+      if (load_live[h] && i_load_err) begin
+        early_err[h] = 1'b1;
+        early_code[h] = ERR_BUS;
+        early_detail[h] = i_load_err_detail;
+      end else if (load_live[h] && i_load_result.err == ERR_PARITY) begin
+        early_err[h] = 1'b1;
+        early_code[h] = ERR_PARITY;
+        early_detail[h] = i_load_result.err_detail;
+      end else if (wb_live[h] && i_wb_err) begin
+        early_err[h] = 1'b1;
+        early_code[h] = i_wb_err_code;
+        early_detail[h] = i_wb_err_detail;
+      end else if (wb_live[h] && pend_r[h][WB_RATEDM] && i_wb_result[WB_RATEDM].err == ERR_PARITY) begin
+        early_err[h] = 1'b1;
+        early_code[h] = ERR_PARITY;
+        early_detail[h] = i_wb_result[WB_RATEDM].err_detail;
+      end
+      early_err[h] = early_err[h] && !has_err[h] && !i_halt;
       unit_err[h] = unit_err[h] && !has_err[h] && !i_halt;
+      new_err[h] = early_err[h] || unit_err[h];
+      new_code[h] = early_err[h] ? early_code[h] : unit_code[h];
+      new_detail[h] = early_err[h] ? early_detail[h] : unit_detail[h];
+
+      // a failed write word replaces the error response of its own request
+      replace[h] = wb_live[h] && has_err[h] && !i_halt && i_wb_err && i_wb_err_same &&
+          i_wb_err_code == ERR_PARITY && err_r[h] == ERR_BUS &&
+          detail_r[h][3:0] == i_wb_err_client;
+      rec_code[h] = replace[h] ? ERR_PARITY : new_err[h] ? new_code[h] : err_r[h];
+      rec_detail[h] = replace[h] ? i_wb_err_detail : new_err[h] ? new_detail[h] : detail_r[h];
 
       // a record forms when the job is done with its steps or has stopped and drained
       forming[h] = busy_r[h] && !i_halt && pend_after[h] == '0 &&
-          (has_err[h] || unit_err[h] || (step_r[h] == STEP_WB && pend_r[h] != '0));
+          (has_err[h] || new_err[h] || (step_r[h] == STEP_WB && pend_r[h] != '0));
 
       abort_hit[h] = i_abort && !i_halt && busy_r[h] && !forming[h] &&
           8'(job_r[h].tag) == i_abort_index;
-      abort_apply[h] = abort_hit[h] && !has_err[h] && !unit_err[h];
-      wdog_fire[h] = busy_r[h] && !has_err[h] && !unit_err[h] && !i_halt &&
+      abort_apply[h] = abort_hit[h] && !has_err[h] && !new_err[h];
+      wdog_fire[h] = busy_r[h] && !has_err[h] && !new_err[h] && !i_halt &&
           i_wdog_limit != '0 && pend_after[h] != '0 &&
           33'(count_r[h]) + 33'd1 >= 33'(i_wdog_limit);
-      err_set[h] = unit_err[h] || abort_apply[h] || wdog_fire[h];
-      set_code[h] = unit_err[h] ? unit_code[h] : abort_apply[h] ? ERR_ABORT : ERR_WATCHDOG;
-      set_detail[h] = unit_err[h] ? unit_detail[h] : 8'(step_r[h]);
+      err_set[h] = new_err[h] || abort_apply[h] || wdog_fire[h];
+      set_code[h] = new_err[h] ? new_code[h] : abort_apply[h] ? ERR_ABORT : ERR_WATCHDOG;
+      set_detail[h] = new_err[h] ? new_detail[h] : 8'(step_r[h]);
 
       // drain limit after a stop
       hang[h] = busy_r[h] && has_err[h] && !i_halt && i_wdog_limit != '0 &&
@@ -267,12 +315,16 @@ module wfec_ctrl_seq
         info_nxt[h]   = info_now[h];
         if (flush[h]) flushed_nxt[h] = 1'b1;
 
-        // watchdog while a step runs, then the drain timer from the stop
+        // watchdog while a step runs, then the drain timer from the first stop
         if (err_set[h]) begin
           err_nxt[h] = set_code[h];
           detail_nxt[h] = set_detail[h];
           count_nxt[h] = '0;
-        end else if (pend_r[h] != '0 && !i_halt) begin
+        end else if (replace[h]) begin
+          err_nxt[h] = ERR_PARITY;
+          detail_nxt[h] = i_wb_err_detail;
+        end
+        if (!err_set[h] && pend_r[h] != '0 && !i_halt) begin
           count_nxt[h] = bump(count_r[h]);
         end
 
@@ -319,11 +371,11 @@ module wfec_ctrl_seq
       o_rec[h] = '0;
       o_rec[h].tag = job_r[h].tag;
       o_rec[h].opcode = job_r[h].opcode;
-      o_rec[h].err = unit_err[h] ? unit_code[h] : err_r[h];
-      o_rec[h].err_detail = unit_err[h] ? unit_detail[h] : detail_r[h];
+      o_rec[h].err = rec_code[h];
+      o_rec[h].err_detail = rec_detail[h];
       o_rec[h].cycles = cycles_r[h];
       o_rec[h].harq_wr = info_now[h].harq_wr;
-      if (!has_err[h] && !unit_err[h]) begin
+      if (rec_code[h] == ERR_NONE) begin
         o_rec[h].iters_used = info_now[h].iters_used;
         o_rec[h].crc_checked = info_now[h].crc_checked;
         o_rec[h].crc_ok = info_now[h].crc_ok;
@@ -384,16 +436,28 @@ module wfec_ctrl_seq
   assign o_wb_start = wb_start_r;
   assign o_wb_job = job_r[wb_half];
 
-  always_comb begin
-    o_load_flush = 1'b0;
-    o_exec_flush = 1'b0;
-    o_wb_flush   = 1'b0;
-    for (int h = 0; h < HALVES; h++) begin
-      if (flush[h] && step_r[h] == STEP_LOAD) o_load_flush = 1'b1;
-      if (flush[h] && step_r[h] == STEP_EXEC) o_exec_flush = 1'b1;
-      if (flush[h] && step_r[h] == STEP_WB) o_wb_flush = 1'b1;
+  // The flushes are registered, so no unit's done reaches another unit in the same cycle. A
+  // unit can therefore see its flush in the cycle of its own done, and ignores it there.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_flush_r <= 1'b0;
+      exec_flush_r <= 1'b0;
+      wb_flush_r   <= 1'b0;
+    end else begin
+      load_flush_r <= 1'b0;
+      exec_flush_r <= 1'b0;
+      wb_flush_r   <= 1'b0;
+      for (int h = 0; h < HALVES; h++) begin
+        if (flush[h] && step_r[h] == STEP_LOAD) load_flush_r <= 1'b1;
+        if (flush[h] && step_r[h] == STEP_EXEC) exec_flush_r <= 1'b1;
+        if (flush[h] && step_r[h] == STEP_WB) wb_flush_r <= 1'b1;
+      end
     end
   end
+
+  assign o_load_flush = load_flush_r;
+  assign o_exec_flush = exec_flush_r;
+  assign o_wb_flush   = wb_flush_r;
 
   assign o_abort_hit = |abort_hit;
   assign o_hang = |hang;
@@ -443,6 +507,8 @@ module wfec_ctrl_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_start |-> !i_load_done);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_exec_start & i_exec_done) == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_wb_start & i_wb_done) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_err |-> load_occ);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_err |-> wb_occ);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_flush |-> load_running);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_exec_flush |-> exec_pend != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_flush |-> wb_pend != '0);

@@ -205,6 +205,16 @@ module wfec_top
       .o_wb_flush       (wb_flush),
       .i_wb_done        (wb_done),
       .i_wb_result      (wb_result),
+      .i_load_err       (load_err),
+      .i_load_resp      (load_resp),
+      .i_hrd_err        (hrd_err),
+      .i_hrd_resp       (hrd_resp),
+      .i_out_err        (out_err),
+      .i_out_resp       (out_resp),
+      .i_out_parity     (out_parity),
+      .i_hwr_err        (hwr_err),
+      .i_hwr_resp       (hwr_resp),
+      .i_hwr_parity     (hwr_parity),
       .o_inject_group   (inject_group),
       .i_inject_taken   (inject_buf | inject_siso | inject_iter | inject_vit | inject_dma)
   );

@@ -32,14 +32,15 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DSYNTHESIS -DWFEC_FV_PROVE wfec_pkg.sv wfec_ctrl_fetch.sv wfec_ctrl_admit.sv wfec_ctrl_seq.sv wfec_ctrl_regs.sv wfec_ctrl_halt.sv wfec_ctrl_cpl.sv wfec_ctrl.sv wfec_ctrl_fv.sv --top wfec_ctrl_fv
-~prove: read_slang -DSYNTHESIS wfec_pkg.sv wfec_ctrl_fetch.sv wfec_ctrl_admit.sv wfec_ctrl_seq.sv wfec_ctrl_regs.sv wfec_ctrl_halt.sv wfec_ctrl_cpl.sv wfec_ctrl.sv wfec_ctrl_fv.sv --top wfec_ctrl_fv
+prove: read_slang -DSYNTHESIS -DWFEC_FV_PROVE wfec_pkg.sv wfec_ctrl_fetch.sv wfec_ctrl_admit.sv wfec_ctrl_err.sv wfec_ctrl_seq.sv wfec_ctrl_regs.sv wfec_ctrl_halt.sv wfec_ctrl_cpl.sv wfec_ctrl.sv wfec_ctrl_fv.sv --top wfec_ctrl_fv
+~prove: read_slang -DSYNTHESIS wfec_pkg.sv wfec_ctrl_fetch.sv wfec_ctrl_admit.sv wfec_ctrl_err.sv wfec_ctrl_seq.sv wfec_ctrl_regs.sv wfec_ctrl_halt.sv wfec_ctrl_cpl.sv wfec_ctrl.sv wfec_ctrl_fv.sv --top wfec_ctrl_fv
 prep -top wfec_ctrl_fv
 
 [files]
 ../../rtl/wfec_pkg.sv
 ../../rtl/wfec_ctrl_fetch.sv
 ../../rtl/wfec_ctrl_admit.sv
+../../rtl/wfec_ctrl_err.sv
 ../../rtl/wfec_ctrl_seq.sv
 ../../rtl/wfec_ctrl_regs.sv
 ../../rtl/wfec_ctrl_halt.sv

@@ -32,7 +32,19 @@ module wfec_ctrl_fv
     input logic          [   EXEC_UNITS-1:0]   i_exec_done,
     input stage_result_t [   EXEC_UNITS-1:0]   i_exec_result,
     input logic          [     WB_UNITS-1:0]   i_wb_done,
-    input stage_result_t [     WB_UNITS-1:0]   i_wb_result
+    input stage_result_t [     WB_UNITS-1:0]   i_wb_result,
+
+    // error capture of the job clients, free
+    input logic       i_load_err,
+    input logic [1:0] i_load_resp,
+    input logic       i_hrd_err,
+    input logic [1:0] i_hrd_resp,
+    input logic       i_out_err,
+    input logic [1:0] i_out_resp,
+    input logic       i_out_parity,
+    input logic       i_hwr_err,
+    input logic [1:0] i_hwr_resp,
+    input logic       i_hwr_parity
 );
 
   localparam int unsigned RING = 1 << RING_LOG2;
@@ -118,6 +130,16 @@ module wfec_ctrl_fv
       .o_wb_flush       (wb_flush),
       .i_wb_done        (i_wb_done),
       .i_wb_result      (i_wb_result),
+      .i_load_err       (i_load_err),
+      .i_load_resp      (i_load_resp),
+      .i_hrd_err        (i_hrd_err),
+      .i_hrd_resp       (i_hrd_resp),
+      .i_out_err        (i_out_err),
+      .i_out_resp       (i_out_resp),
+      .i_out_parity     (i_out_parity),
+      .i_hwr_err        (i_hwr_err),
+      .i_hwr_resp       (i_hwr_resp),
+      .i_hwr_parity     (i_hwr_parity),
       .o_inject_group   (inject_group),
       .i_inject_taken   (1'b0)
   );
