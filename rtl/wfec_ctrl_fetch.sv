@@ -62,6 +62,7 @@ module wfec_ctrl_fetch
   logic [31:0] drain_r[SLOTS], drain_nxt[SLOTS];
   desc_t desc_r[SLOTS];
 
+  logic decide;
   logic last_beat;
   logic [SLOTS-1:0] formed;
   logic [SLOTS-1:0] forming;
@@ -75,14 +76,16 @@ module wfec_ctrl_fetch
   assign o_desc_req_valid = req_valid_r;
   assign o_desc_req.addr = i_head_addr;
   assign o_desc_req.bytes = BYTES_W'(DESC_BYTES);
-  assign o_req_pending = req_valid_r;
+  // the decision's own cycle counts, because a DESC_TAIL write accepted in it lands after it
+  assign decide = !req_valid_r && i_fetch_ok && !i_halt && 32'(count_r) < SLOTS;
+  assign o_req_pending = req_valid_r || decide;
   assign o_busy = req_valid_r || unfilled_r != '0;
 
   always_comb begin
     req_valid_nxt = req_valid_r;
     if (req_valid_r) begin
       req_valid_nxt = !i_desc_req_ready;
-    end else if (i_fetch_ok && !i_halt && 32'(count_r) < SLOTS) begin
+    end else if (decide) begin
       req_valid_nxt = 1'b1;
     end
   end
