@@ -511,6 +511,10 @@ module wfec_vit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    word_valid_r && tb_read |-> proc_step_r == rd_step_r + STEP_W'(3));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  // the search gets every group up to the last unless the job stops
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == VIT_SEARCH && feeding_r && group_r != LAST_GROUP && !abort |=>
+                   state_r == VIT_SEARCH && feeding_r && group_r == $past(group_r) + 1'b1);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    fetch_due_r == (group_r == '0 &&
                    (state_r == VIT_PREP || (state_r == VIT_RUN && step_r != last_step_r))));

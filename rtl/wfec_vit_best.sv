@@ -153,11 +153,12 @@ module wfec_vit_best
   assign o_bite_state = bite_acc_r.state;
 
 `ifndef SYNTHESIS
-  // groups must come in order and back to back
+  // Groups come in order from the first. A stop can end the stream before the last group, so
+  // the feeder checks that an unstopped search is back to back.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && i_group != LAST_GROUP |=> i_valid && i_group == $past(
-      i_group
-  ) + 1'b1);
+                   i_valid && !$past(i_valid) |-> i_group == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && $past(i_valid) |-> i_group == $past(i_group) + 1'b1);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid && i_group == LAST_GROUP |=> !i_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
