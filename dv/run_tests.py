@@ -46,7 +46,9 @@ ERROR_TESTS = ['builtin_err_bus', 'builtin_err_illegal', 'builtin_err_parity',
                'builtin_err_small_ring', 'builtin_err_hang', 'builtin_err_fatal',
                'builtin_err_inject_cpl', 'builtin_err_inject_hwr',
                'builtin_err_held_parity', 'builtin_err_inject_reads',
-               'builtin_err_slow_fetch', 'builtin_err_harq_stop']
+               'builtin_err_slow_fetch', 'builtin_err_harq_stop',
+               'builtin_err_first', 'builtin_err_drain_start', 'builtin_err_vit_stop',
+               'builtin_err_tail_withdraw']
 ERROR_CATALOG = 'err_jobs'
 
 # scenario tests run again with a reset in mid-traffic, then from the start

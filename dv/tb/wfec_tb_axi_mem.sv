@@ -194,6 +194,15 @@ module wfec_tb_axi_mem
     hang_ranges.delete();
   endfunction
 
+  // held bursts are answered from now on, a latency after the release
+  function automatic void release_hangs();
+    hang_ranges.delete();
+    foreach (read_queue[i]) begin
+      if (read_queue[i].hang) read_queue[i].ready_cycle = cycle + rd_latency - 1;
+      read_queue[i].hang = 1'b0;
+    end
+  endfunction
+
   function automatic bit hangs(logic [AXI_AW-1:0] low, logic [AXI_AW-1:0] high);
     foreach (hang_ranges[i])
     if (low < hang_ranges[i].high && high > hang_ranges[i].low) return 1'b1;

@@ -25,12 +25,17 @@ module wfec_tb_err
   localparam int unsigned LONG_EXEC = 3;
   localparam int unsigned PARITY = 4;
   localparam int unsigned SHORT = 5;
-  localparam int unsigned CATALOG_JOBS = 6;
+  localparam int unsigned CONV = 6;
+  localparam int unsigned ENCODE = 7;
+  localparam int unsigned CATALOG_JOBS = 8;
 
   // bus error clients, as the interface specification gives them
   localparam logic [3:0] CLIENT_DESCRIPTOR = 4'd0;
   localparam logic [3:0] CLIENT_LOAD = 4'd1;
+  localparam logic [3:0] CLIENT_HARQ_READ = 4'd2;
   localparam logic [3:0] CLIENT_OUTPUT = 4'd4;
+  localparam logic [3:0] CLIENT_HARQ_WRITE = 4'd5;
+  localparam logic [1:0] SLVERR = 2'b10;
 
   // RAM groups
   localparam int unsigned GROUP_LLR_SYSTEMATIC = 1;
@@ -66,16 +71,31 @@ module wfec_tb_err
   int posted_job[int];
   string figures[$];
 
+  // best-state searches of the Viterbi unit: starts, and streams cut by a stop
+  longint unsigned search_starts[$];
+  int unsigned search_cuts = 0;
+  logic search_prev = 1'b0;
+  always @(posedge i_clk) begin
+    if (wfec_tb_top.u_dut.u_vit.u_metric.i_search && !search_prev) search_starts.push_back(cycle);
+    if (wfec_tb_top.u_dut.u_vit.u_metric.i_search && wfec_tb_top.u_dut.u_vit.abort &&
+        wfec_tb_top.u_dut.u_vit.group_r != '1)
+      search_cuts++;
+    search_prev <= wfec_tb_top.u_dut.u_vit.u_metric.i_search;
+  end
+
   `include "wfec_tb_err_firmware.svh"
   `include "wfec_tb_err_faults.svh"
   `include "wfec_tb_err_aborts.svh"
   `include "wfec_tb_err_halts.svh"
+  `include "wfec_tb_err_first.svh"
 
   task automatic run(string name);
     wfec_tb_err_faults faults;
     wfec_tb_err_aborts aborts;
     wfec_tb_err_halts  halts;
+    wfec_tb_err_first  first;
     faults = new;
+    first  = new;
     aborts = new;
     halts  = new;
     faults.load_catalog();
@@ -98,6 +118,10 @@ module wfec_tb_err
       "builtin_err_harq_stop":    aborts.test_harq_stop();
       "builtin_err_inject_hwr":   aborts.test_inject_hwr();
       "builtin_err_small_ring":   aborts.test_small_ring();
+      "builtin_err_first":        first.test_first();
+      "builtin_err_drain_start":  first.test_drain_start();
+      "builtin_err_vit_stop":     first.test_vit_stop();
+      "builtin_err_tail_withdraw": first.test_tail_withdraw();
       default: begin
         fail($sformatf("unknown test %s", name));
         return;
