@@ -21,11 +21,11 @@ module wfec_ctrl_err
     output logic [7:0] o_load_detail,
 
     // write-back step: a write error response or a failed write word
-    output logic       o_wb_err,
-    output err_code_e  o_wb_code,
-    output logic [7:0] o_wb_detail,
-    output logic       o_wb_same,
-    output logic [3:0] o_wb_client
+    output logic            o_wb_err,
+    output err_code_e       o_wb_code,
+    output logic      [7:0] o_wb_detail,
+    output logic            o_wb_same,
+    output logic      [3:0] o_wb_client
 );
 
   localparam int unsigned SOURCES = 6;
@@ -56,7 +56,7 @@ module wfec_ctrl_err
   assign rise = seen_r & ~seen_prev_r;
 
   always_comb begin
-    o_load_err    = rise[LOAD] || rise[HRD];
+    o_load_err = rise[LOAD] || rise[HRD];
     o_load_detail = rise[LOAD] ? {2'b00, resp_r[LOAD], CLI_LOAD} :
         {2'b00, resp_r[HRD], CLI_HARQ_RD};
   end
@@ -85,10 +85,8 @@ module wfec_ctrl_err
 
 `ifndef SYNTHESIS
   // an error capture holds an error response
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   seen_r[LOAD] |-> resp_r[LOAD][1]);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   seen_r[OUT] |-> resp_r[OUT][1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_r[LOAD] |-> resp_r[LOAD][1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_r[OUT] |-> resp_r[OUT][1]);
 `endif
 
 endmodule

@@ -32,14 +32,14 @@ module wfec_ctrl_seq
     output logic        o_draining,
 
     // load step
-    output logic          o_load_start,
-    output job_t          o_load_job,
-    output logic          o_port_half,
-    output logic          o_load_flush,
-    input  logic          i_load_done,
-    input  stage_result_t i_load_result,
-    input  logic          i_load_err,
-    input  logic [   7:0] i_load_err_detail,
+    output logic                o_load_start,
+    output job_t                o_load_job,
+    output logic                o_port_half,
+    output logic                o_load_flush,
+    input  logic                i_load_done,
+    input  stage_result_t       i_load_result,
+    input  logic                i_load_err,
+    input  logic          [7:0] i_load_err_detail,
 
     // execute step
     output logic          [EXEC_UNITS-1:0] o_exec_start,
@@ -216,8 +216,7 @@ module wfec_ctrl_seq
 
       // Errors are taken when they are seen, not with the unit's done, which waits for the
       // outstanding bursts. A unit clears its result at its start, so that cycle is skipped.
-      load_live[h] = busy_r[h] && step_r[h] == STEP_LOAD && pend_r[h][LOAD_UNIT] &&
-          !starting_r[h];
+      load_live[h] = busy_r[h] && step_r[h] == STEP_LOAD && pend_r[h][LOAD_UNIT] && !starting_r[h];
       wb_live[h] = busy_r[h] && step_r[h] == STEP_WB && pend_r[h] != '0 && !starting_r[h];
       early_err[h] = 1'b0;
       early_code[h] = ERR_NONE;
@@ -457,7 +456,7 @@ module wfec_ctrl_seq
 
   assign o_load_flush = load_flush_r;
   assign o_exec_flush = exec_flush_r;
-  assign o_wb_flush   = wb_flush_r;
+  assign o_wb_flush = wb_flush_r;
 
   assign o_abort_hit = |abort_hit;
   assign o_hang = |hang;

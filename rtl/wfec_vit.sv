@@ -514,7 +514,9 @@ module wfec_vit
   // the search gets every group up to the last unless the job stops
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == VIT_SEARCH && feeding_r && group_r != LAST_GROUP && !abort |=>
-                   state_r == VIT_SEARCH && feeding_r && group_r == $past(group_r) + 1'b1);
+                   state_r == VIT_SEARCH && feeding_r && group_r == $past(
+      group_r
+  ) + 1'b1);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    fetch_due_r == (group_r == '0 &&
                    (state_r == VIT_PREP || (state_r == VIT_RUN && step_r != last_step_r))));

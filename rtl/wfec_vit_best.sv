@@ -155,10 +155,14 @@ module wfec_vit_best
 `ifndef SYNTHESIS
   // Groups come in order from the first. A stop can end the stream before the last group, so
   // the feeder checks that an unstopped search is back to back.
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && !$past(i_valid) |-> i_group == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && $past(i_valid) |-> i_group == $past(i_group) + 1'b1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !$past(
+      i_valid
+  ) |-> i_group == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && $past(
+      i_valid
+  ) |-> i_group == $past(
+      i_group
+  ) + 1'b1);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid && i_group == LAST_GROUP |=> !i_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
