@@ -128,7 +128,8 @@ module wfec_ctrl_seq
   stage_result_t [UNITS-1:0] res[HALVES];
   stage_result_t info_now[HALVES];
   logic [HALVES-1:0] has_err, unit_err, abort_hit, abort_apply, wdog_fire, err_set;
-  logic [HALVES-1:0] early_err, new_err, replace, forming, flush, hang, to_exec, to_wb;
+  logic [HALVES-1:0] early_err, new_err, replace, forming, flush, stop_flush, hang;
+  logic [HALVES-1:0] to_exec, to_wb;
   err_code_e unit_code[HALVES], early_code[HALVES], new_code[HALVES], set_code[HALVES];
   err_code_e rec_code[HALVES];
   logic [7:0] unit_detail[HALVES], early_detail[HALVES], new_detail[HALVES], set_detail[HALVES];
@@ -272,6 +273,9 @@ module wfec_ctrl_seq
       flush[h] = busy_r[h] && (has_err[h] || i_halt) && pend_after[h] != '0 &&
           !flushed_r[h] && !starting_r[h];
 
+      // the flush of a stop leaves with the stop's own register
+      stop_flush[h] = busy_r[h] && err_set[h] && pend_after[h] != '0;
+
       // A step move needs every unit done in an earlier cycle, so no answer and no watchdog
       // can stop the job in the cycle of the move, and an abort write holds every move. The
       // answers of this cycle therefore stay off the moves and the load take behind them.
@@ -312,7 +316,7 @@ module wfec_ctrl_seq
         cycles_nxt[h] = bump(cycles_r[h]);
         pend_nxt[h]   = pend_after[h];
         info_nxt[h]   = info_now[h];
-        if (flush[h]) flushed_nxt[h] = 1'b1;
+        if (flush[h] || stop_flush[h]) flushed_nxt[h] = 1'b1;
 
         // watchdog while a step runs, then the drain timer from the first stop
         if (err_set[h]) begin
@@ -436,7 +440,8 @@ module wfec_ctrl_seq
   assign o_wb_job = job_r[wb_half];
 
   // The flushes are registered, so no unit's done reaches another unit in the same cycle. A
-  // unit can therefore see its flush in the cycle of its own done, and ignores it there.
+  // stop's flush leaves with the stop's own register, in the cycle the stop is recorded, so a
+  // unit can see it in the cycle of its own done and ignores it there.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_flush_r <= 1'b0;
@@ -447,9 +452,9 @@ module wfec_ctrl_seq
       exec_flush_r <= 1'b0;
       wb_flush_r   <= 1'b0;
       for (int h = 0; h < HALVES; h++) begin
-        if (flush[h] && step_r[h] == STEP_LOAD) load_flush_r <= 1'b1;
-        if (flush[h] && step_r[h] == STEP_EXEC) exec_flush_r <= 1'b1;
-        if (flush[h] && step_r[h] == STEP_WB) wb_flush_r <= 1'b1;
+        if ((flush[h] || stop_flush[h]) && step_r[h] == STEP_LOAD) load_flush_r <= 1'b1;
+        if ((flush[h] || stop_flush[h]) && step_r[h] == STEP_EXEC) exec_flush_r <= 1'b1;
+        if ((flush[h] || stop_flush[h]) && step_r[h] == STEP_WB) wb_flush_r <= 1'b1;
       end
     end
   end
