@@ -174,7 +174,8 @@ under Errors, abort and watchdog.
 ``ERR_INJECT`` arms a one-shot parity inversion. A nonzero write selects a RAM
 group (table below). The next write access that the engine makes to any RAM of
 that group stores inverted parity for every unit it writes, and the register
-returns to 0 in the same cycle. A job that later reads such a unit ends with a
+reads 0 from the second cycle after that access on (from the next cycle for
+group 5). A job that later reads such a unit ends with a
 parity error. Writing 0 disarms it. For group 8 the access is the next beat
 pushed into either read buffer, and for group 9 the next beat pushed into the
 output or HARQ write buffer. When both write buffers push in the same cycle,
@@ -690,7 +691,10 @@ cycles.
 Errors, abort and watchdog
 --------------------------
 
-The first error of a job decides its code.
+The first error of a job decides its code. An error counts from the cycle in
+which it is seen (a bus error at its response, a parity error when the word is
+read), not from the end of the step, so an abort or a watchdog expiry while the
+stopped job waits for its outstanding responses changes nothing.
 
 ======  ===============  ======================================================
 code    cause            err_detail

@@ -49,7 +49,9 @@ ERROR_TESTS = ['builtin_err_bus', 'builtin_err_illegal', 'builtin_err_parity',
                'builtin_err_slow_fetch', 'builtin_err_harq_stop',
                'builtin_err_out_stop', 'builtin_err_out_stop_short',
                'builtin_err_out_inject_stop', 'builtin_err_harq_write_stop',
-               'builtin_err_abort_wb_wait', 'builtin_err_abort_load_end']
+               'builtin_err_abort_wb_wait', 'builtin_err_abort_load_end',
+               'builtin_err_first', 'builtin_err_drain_start', 'builtin_err_vit_stop',
+               'builtin_err_tail_withdraw']
 ERROR_CATALOG = 'err_jobs'
 
 # stops and write errors, with their jobs from this case

@@ -87,6 +87,7 @@ module wfec_ctrl_regs
   logic [IRQ_W-1:0] irq_enable_r, irq_enable_nxt;
   logic [31:0] wdog_limit_r, wdog_limit_nxt;
   logic [INJECT_W-1:0] inject_r, inject_nxt;
+  logic wr_inject_r;
   logic irq_r;
 
   // ring arithmetic
@@ -277,7 +278,9 @@ module wfec_ctrl_regs
 
     // a write that meets the injection takes effect on a later write
     inject_nxt = inject_r;
-    if (i_inject_taken) inject_nxt = '0;
+    // The units report a take a cycle after it, so a take seen in the cycle after a write
+    // belongs to the value written over and leaves the new one armed.
+    if (i_inject_taken && !wr_inject_r) inject_nxt = '0;
     if (wr_inject) inject_nxt = i_pwdata[INJECT_W-1:0];
 
     if (wr_ring_size) begin
@@ -306,6 +309,7 @@ module wfec_ctrl_regs
       irq_enable_r <= '0;
       wdog_limit_r <= '0;
       inject_r <= '0;
+      wr_inject_r <= 1'b0;
       irq_r <= 1'b0;
     end else begin
       pready_arm_r <= 1'b1;
@@ -323,6 +327,7 @@ module wfec_ctrl_regs
       irq_enable_r <= irq_enable_nxt;
       wdog_limit_r <= wdog_limit_nxt;
       inject_r <= inject_nxt;
+      wr_inject_r <= wr_inject;
       irq_r <= |({irq_miss_r, irq_fatal_r, cpl_tail_r != cpl_head_r} & irq_enable_r);
     end
   end

@@ -27,12 +27,17 @@ module wfec_tb_err
   localparam int unsigned SHORT = 5;
   localparam int unsigned ENC_LONG = 6;
   localparam int unsigned ENC_SHORT = 7;
-  localparam int unsigned CATALOG_JOBS = 8;
+  localparam int unsigned CONV = 8;
+  localparam int unsigned ENCODE = 9;
+  localparam int unsigned CATALOG_JOBS = 10;
 
   // bus error clients, as the interface specification gives them
   localparam logic [3:0] CLIENT_DESCRIPTOR = 4'd0;
   localparam logic [3:0] CLIENT_LOAD = 4'd1;
+  localparam logic [3:0] CLIENT_HARQ_READ = 4'd2;
   localparam logic [3:0] CLIENT_OUTPUT = 4'd4;
+  localparam logic [3:0] CLIENT_HARQ_WRITE = 4'd5;
+  localparam logic [1:0] SLVERR = 2'b10;
 
   // RAM groups
   localparam int unsigned GROUP_LLR_SYSTEMATIC = 1;
@@ -68,6 +73,18 @@ module wfec_tb_err
   int posted_job[int];
   string figures[$];
 
+  // best-state searches of the Viterbi unit: starts, and streams cut by a stop
+  longint unsigned search_starts[$];
+  int unsigned search_cuts = 0;
+  logic search_prev = 1'b0;
+  always @(posedge i_clk) begin
+    if (wfec_tb_top.u_dut.u_vit.u_metric.i_search && !search_prev) search_starts.push_back(cycle);
+    if (wfec_tb_top.u_dut.u_vit.u_metric.i_search && wfec_tb_top.u_dut.u_vit.abort &&
+        wfec_tb_top.u_dut.u_vit.group_r != '1)
+      search_cuts++;
+    search_prev <= wfec_tb_top.u_dut.u_vit.u_metric.i_search;
+  end
+
   `include "wfec_tb_err_firmware.svh"
   `include "wfec_tb_err_faults.svh"
   `include "wfec_tb_err_aborts.svh"
@@ -96,6 +113,7 @@ module wfec_tb_err
     foreach (names[i]) if (names[i] == name) return 1'b1;
     return 1'b0;
   endfunction
+  `include "wfec_tb_err_first.svh"
 
   task automatic run(string name);
     wfec_tb_err_faults faults;
@@ -103,7 +121,9 @@ module wfec_tb_err
     wfec_tb_err_halts  halts;
     wfec_tb_err_stops  stops;
     wfec_tb_err_writes writes;
+    wfec_tb_err_first  first;
     faults = new;
+    first  = new;
     aborts = new;
     halts  = new;
     stops  = new;
@@ -161,6 +181,10 @@ module wfec_tb_err
       "builtin_err_out_stop_short":  writes.test_out_stop_short();
       "builtin_err_out_inject_stop": writes.test_out_inject_stop();
       "builtin_err_harq_write_stop": writes.test_harq_write_stop();
+      "builtin_err_first":           first.test_first();
+      "builtin_err_drain_start":     first.test_drain_start();
+      "builtin_err_vit_stop":        first.test_vit_stop();
+      "builtin_err_tail_withdraw":   first.test_tail_withdraw();
       default: begin
         fail($sformatf("unknown test %s", name));
         return;
