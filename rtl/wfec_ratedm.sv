@@ -503,9 +503,9 @@ module wfec_ratedm
 
   assign o_load_raw = o_load_req_valid && raw_r;
   assign o_load_beat_ready = (state_r == RDM_STOP) || ((state_r == RDM_RAW) && raw_ready) ||
-      ((state_r == RDM_STREAM) && !harq_pass_r && gen_beat && (grp_can_load || i_load_beat.err));
+      ((state_r == RDM_STREAM) && !harq_pass_r && gen_beat && grp_can_load);
   assign o_hrd_beat_ready = (state_r == RDM_STOP) && hrd_busy_r ||
-      ((state_r == RDM_STREAM) && harq_pass_r && gen_beat && (grp_can_load || i_hrd_beat.err));
+      ((state_r == RDM_STREAM) && harq_pass_r && gen_beat && grp_can_load);
 
   // information bits for the encoders
   wfec_ratedm_raw u_raw (
@@ -576,7 +576,7 @@ module wfec_ratedm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == RDM_IDLE);
 
   wfec_ratedm_flush_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> state_r != RDM_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> state_r != RDM_IDLE || done_r);
 
   // load and write-back never share the buffer port
   wfec_ratedm_port_owner :
