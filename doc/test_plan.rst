@@ -4,10 +4,15 @@ Test plan
 Every expected value comes from the Python reference model in ``dv/model`` or
 from a rule of the specification written into the testbench, never from the
 RTL. ``make test`` builds the top-level testbench once, generates each case's
-scenario with the model, and runs every test with random initial state
-(``+verilator+rand+reset+2``) and assertions on. It ends with the line
-``N passed, M failed``. Tests listed in ``dv/tests/known_failures.txt`` are run
-and reported but do not fail the run.
+scenario with the model, and runs every test with assertions on. Both
+top-level suites (``dv/run_tests.py`` and ``dv/run_dmd_tests.py``), every unit
+testbench under ``dv/unit/`` and ``make coverage`` start each simulation from
+random initial state (``+verilator+rand+reset+2``) on a fixed Verilator seed.
+The seed is 1 (2 for the second runs of ``make coverage``) unless the runners'
+``--seed``, the ``SEED`` variable of a unit script, or the first argument of
+the ``arp``, ``dma_wr`` and ``dmd_acq`` scripts gives another. ``make test``
+ends with the line ``N passed, M failed``. Tests listed in
+``dv/tests/known_failures.txt`` are run and reported but do not fail the run.
 
 Top-level testbench
 -------------------

@@ -21,6 +21,8 @@ TB_FILES = ['dv/tb/wfec_tb_pkg.sv', 'dv/tb/wfec_tb_apb_if.sv', 'dv/tb/wfec_tb_ap
 # the engine suite's Verilator options and known-failure list serve both suites
 VERILATOR = list(suite.VERILATOR)
 TIMEOUT = 900
+# Verilator seed of the random initial state, as in the engine suite
+SEED = 1
 # exit status when every failure is a wall-clock time-out, which the mutant runner never counts as a kill
 TIMED_OUT = 124
 
@@ -67,7 +69,8 @@ def run_case(binary, path, plusargs=()):
         expected = dmd_case.build(json.loads(path.read_text()), out)
     except Exception as error:  # a case that cannot be built fails
         return name, False, f'case build: {type(error).__name__}: {error}'
-    command = [str(binary), f'+test={name}', f'+script={out / "script.txt"}',
+    command = [str(binary), '+verilator+rand+reset+2', f'+verilator+seed+{SEED}',
+               f'+test={name}', f'+script={out / "script.txt"}',
                f'+max_cycles={expected["max_cycles"]}', *plusargs]
     try:
         done = subprocess.run(command, cwd=out, capture_output=True, text=True,
@@ -90,13 +93,17 @@ def run_case(binary, path, plusargs=()):
 
 
 def main():
+    global SEED
     parser = argparse.ArgumentParser()
     parser.add_argument('-j', '--jobs', type=int, default=2)
+    parser.add_argument('--seed', type=int, default=SEED,
+                        help='Verilator seed for random initial state')
     parser.add_argument('--list', action='store_true')
     parser.add_argument('--fail-fast', action='store_true',
                         help='start no case after the first unlisted failure')
     parser.add_argument('tests', nargs='*')
     args = parser.parse_args()
+    SEED = args.seed
 
     cases = sorted(CASES.glob('*.json'))
     if args.tests:

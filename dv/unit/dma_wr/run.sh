@@ -17,5 +17,5 @@ verilator --binary --timing --assert -j 2 -Wno-fatal $flags --top-module tb_wfec
   "$root/rtl/wfec_dma_split.sv" "$root/rtl/wfec_dma_fifo.sv" "$root/rtl/wfec_dma_wrc.sv" \
   "$root/rtl/wfec_dma_addr.sv" "$root/rtl/wfec_dma_wr.sv" "$root/dv/unit/dma_wr/tb_wfec_dma_wr.sv" \
   >"$out/build.log" 2>&1 || { cat "$out/build.log"; exit 1; }
-"$out/obj/Vtb_wfec_dma_wr" $plusargs | tee "$out/run.log"
+"$out/obj/Vtb_wfec_dma_wr" +verilator+rand+reset+2 +verilator+seed+"${1:-1}" $plusargs | tee "$out/run.log"
 grep -q "dma_wr unit test PASSED" "$out/run.log"

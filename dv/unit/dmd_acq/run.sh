@@ -23,5 +23,6 @@ cd "$root"
 verilator --binary --timing --assert -j 2 -Wno-fatal $flags --top-module tb_wfec_dmd_acq -Mdir "$out/obj" \
   -f "$root/rtl/wfec_dmd.f" "$root/dv/unit/dmd_acq/tb_wfec_dmd_acq.sv" >"$out/build.log" 2>&1 ||
   { cat "$out/build.log"; exit 1; }
-"$out/obj/Vtb_wfec_dmd_acq" +vectors="$out/vectors.txt" $plusargs | tee "$out/run.log"
+"$out/obj/Vtb_wfec_dmd_acq" +vectors="$out/vectors.txt" +verilator+rand+reset+2 \
+  +verilator+seed+"$seed" $plusargs | tee "$out/run.log"
 grep -q "dmd_acq unit test PASSED" "$out/run.log"

@@ -3,6 +3,8 @@
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${BUILD:-$root/build}/dmd_car
+seed=${SEED:-1}
+random="+verilator+rand+reset+2 +verilator+seed+$seed"
 flags=""
 
 # WFEC_COVERAGE names a data file, and the build is instrumented in its own folder
@@ -26,15 +28,15 @@ verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style $flags
 
 cd "$root" || exit 1
 status=0
-"$build/obj/sim" +vectors="$build/random" +verilator+coverage+file+"$build/random.dat" \
+"$build/obj/sim" $random +vectors="$build/random" +verilator+coverage+file+"$build/random.dat" \
     > "$build/random.log" 2>&1
 grep "^dmd_car\|ERROR" "$build/random.log"
 grep -q "^dmd_car: PASS" "$build/random.log" || status=1
-"$build/obj/sim" +vectors="$build/stress" +send=100 +sink=100 +min_rate=50 \
+"$build/obj/sim" $random +vectors="$build/stress" +send=100 +sink=100 +min_rate=50 \
     +verilator+coverage+file+"$build/stress.dat" > "$build/stress.log" 2>&1
 grep "^dmd_car\|ERROR" "$build/stress.log"
 grep -q "^dmd_car: PASS" "$build/stress.log" || status=1
-"$build/obj/sim" +vectors="$build/turns" +verilator+coverage+file+"$build/turns.dat" \
+"$build/obj/sim" $random +vectors="$build/turns" +verilator+coverage+file+"$build/turns.dat" \
     > "$build/turns.log" 2>&1
 grep "^dmd_car\|ERROR" "$build/turns.log"
 grep -q "^dmd_car: PASS" "$build/turns.log" || status=1

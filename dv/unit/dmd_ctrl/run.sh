@@ -4,8 +4,10 @@ set -euo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
 build="${root}/build/dmd_ctrl"
+seed="${SEED:-1}"
 flags=()
 plusargs=()
+random=(+verilator+rand+reset+2 "+verilator+seed+${seed}")
 
 # WFEC_COVERAGE names a data file, and the build is instrumented in its own folder
 if [ -n "${WFEC_COVERAGE:-}" ]; then
@@ -21,7 +23,7 @@ verilator --binary --timing --assert -j 2 -Wno-fatal "${flags[@]}" --top-module 
   -Mdir "${build}/obj" -f rtl/wfec_dmd.f dv/unit/dmd_ctrl/tb_wfec_dmd_ctrl.sv \
   >"${build}/build.log" 2>&1 || { cat "${build}/build.log"; exit 1; }
 
-"${build}/obj/Vtb_wfec_dmd_ctrl" "${plusargs[@]}" | tee "${build}/run.log"
+"${build}/obj/Vtb_wfec_dmd_ctrl" "${random[@]}" "${plusargs[@]}" | tee "${build}/run.log"
 grep -q "dmd_ctrl unit test PASSED" "${build}/run.log"
 
 # the variants with the abort one cycle before armed and the disable in the cycle of armed run
@@ -30,7 +32,7 @@ grep -q "dmd_ctrl unit test PASSED" "${build}/run.log"
 for name in armed_before disable_armed; do
   if [ -n "${WFEC_COVERAGE:-}" ]; then
     echo "SKIP ${name}: not run under coverage"
-  elif "${build}/obj/Vtb_wfec_dmd_ctrl" "+${name}" >"${build}/${name}.log" 2>&1 &&
+  elif "${build}/obj/Vtb_wfec_dmd_ctrl" "${random[@]}" "+${name}" >"${build}/${name}.log" 2>&1 &&
     grep -q "dmd_ctrl unit test PASSED" "${build}/${name}.log"; then
     echo "PASS ${name}: $(grep -m 1 "PASSED" "${build}/${name}.log")"
   else
@@ -47,7 +49,7 @@ while read -r name reason; do
   [ -n "${name}" ] && [ "${name:0:1}" != "#" ] || continue
   if [ -n "${WFEC_COVERAGE:-}" ]; then
     echo "KNOWN FAIL ${name}: not run under coverage (${reason})"
-  elif "${build}/obj/Vtb_wfec_dmd_ctrl" "+${name}" >"${build}/${name}.log" 2>&1 &&
+  elif "${build}/obj/Vtb_wfec_dmd_ctrl" "${random[@]}" "+${name}" >"${build}/${name}.log" 2>&1 &&
     grep -q "dmd_ctrl unit test PASSED" "${build}/${name}.log"; then
     echo "PASS ${name}: listed as a known failure and now passes"
   else

@@ -25,5 +25,5 @@ verilator --binary --timing --assert -j 2 -Wno-fatal "${flags[@]}" --top-module 
   -Mdir "${build}/obj" -f "${filelist}" dv/unit/dmd_demap/tb_wfec_dmd_demap.sv \
   >"${build}/build.log" 2>&1 || { cat "${build}/build.log"; echo "dmd_demap: FAIL (build)"; exit 1; }
 
-"${build}/obj/Vtb_wfec_dmd_demap" +verilator+seed+"${seed}" "${plusargs[@]}" | tee "${build}/run.log"
+"${build}/obj/Vtb_wfec_dmd_demap" +verilator+rand+reset+2 +verilator+seed+"${seed}" "${plusargs[@]}" | tee "${build}/run.log"
 grep -q "^dmd_demap: PASS" "${build}/run.log"

@@ -36,7 +36,7 @@ total=0
 while read -r name; do
   total=$((total + 1))
   log="${build}/${name}.log"
-  "${build}/obj/tb_wfec_dmd_front" +case="${build}/${name}" "+verilator+seed+${seed}" \
+  "${build}/obj/tb_wfec_dmd_front" +case="${build}/${name}" +verilator+rand+reset+2 "+verilator+seed+${seed}" \
     "+verilator+coverage+file+${build}/${name}.dat" >"${log}" 2>&1 || true
   grep -E '^(ERROR|dmd_front|%Error|.*Assertion)' "${log}" | head -8
   if ! grep -qx PASS "${log}"; then

@@ -24,5 +24,6 @@ verilator --binary --timing --assert -j 2 -Wno-fatal "${flags[@]}" --top-module 
   -Mdir "${build}/obj" -f rtl/wfec_dmd.f dv/unit/dmd_trk/tb_wfec_dmd_trk.sv \
   >"${build}/build.log" 2>&1 || { cat "${build}/build.log"; exit 1; }
 
-"${build}/obj/Vtb_wfec_dmd_trk" +vectors="${build}/vectors" "${plusargs[@]}" | tee "${build}/run.log"
+"${build}/obj/Vtb_wfec_dmd_trk" +vectors="${build}/vectors" +verilator+rand+reset+2 \
+  "+verilator+seed+${seed}" "${plusargs[@]}" | tee "${build}/run.log"
 grep -q "dmd_trk unit test PASSED" "${build}/run.log"

@@ -28,4 +28,5 @@ verilator --binary --timing --assert -j 2 "${coverage_flags[@]}" \
   "${sources[@]}" \
   dv/unit/siso/tb_wfec_siso.sv
 
-"${build}/obj/tb_wfec_siso" +vectors="${build}/vectors.txt" "${coverage_args[@]}"
+"${build}/obj/tb_wfec_siso" +vectors="${build}/vectors.txt" +verilator+rand+reset+2 \
+  "+verilator+seed+${seed}" "${coverage_args[@]}"
