@@ -573,9 +573,11 @@ burst is issued. A report's four beats come from a 256-bit register loaded
 with the request. LLR beats pass from the demapper's beat FIFO to the W
 channel. A beat marked ``err`` and every later beat of its request go out with
 ``WSTRB`` zero, and the request's parity outcome waits in a three-entry FIFO
-for its last response. The response of an LLR request
-(``wr_resp``) carries the OR of its bursts' error responses and the parity
-flag.
+for its last response. Every response of an LLR burst is passed on at once
+as ``wr_resp``, so that an error response is taken in its own cycle. Its
+``err`` is the OR of the error responses of the request so far, and
+``final_burst`` marks the request's last response, which alone carries the
+parity flag and ends the request.
 
 Controller
 ----------
@@ -1117,8 +1119,9 @@ signal                              from, to    meaning
                                                 ``llr_take_last`` its ``last``
                                                 flag
 ``wr_resp_valid``, ``wr_resp``      dma, ctrl   ``dmd_wr_resp_t`` of each LLR
-                                                request in request order, with
-                                                ``wr_resp_parity`` its parity flag
+                                                burst in request order, with
+                                                ``wr_resp_parity`` the parity flag
+                                                of the request's final burst
 ==================================  ==========  ==================================
 
 Descriptors and reports

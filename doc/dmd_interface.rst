@@ -1785,8 +1785,9 @@ responses.
 
 The causes reach the controller as follows: ``overrun[c]`` from the sample
 buffer for the running burst, ``acq_result.err`` with ``acq_done``, the
-``err`` and ``parity`` flags of ``wr_resp``, and the DMA's error and parity
-flags on descriptor reads.
+``err`` flag of ``wr_resp`` with the response of each LLR write burst, its
+``parity`` flag with the response of a request's last burst, and the DMA's
+error and parity flags on descriptor reads.
 
 Abort
 ~~~~~

@@ -86,6 +86,7 @@ module wfec_dmd_ctrl_chan
   logic [SLOTS-1:0] may_report;
   logic rpt_slot;
   logic rpt_any;
+  logic resp_done;
   logic [LLR_BYTES_W-1:0] resp_bytes;
   logic settling;
 
@@ -121,6 +122,7 @@ module wfec_dmd_ctrl_chan
     if (slot_r[older_r].outstanding != '0) resp_slot = older_r;
     else resp_slot = !older_r;
   end
+  assign resp_done = i_wr_resp_valid && i_wr_resp.final_burst;
   assign resp_bytes = (i_wr_resp.err || i_wr_resp_parity) ? '0 :
                       (LLR_BYTES_W'(i_wr_resp.beats) << BEAT_BYTES_LSB) -
                       LLR_BYTES_W'(i_wr_resp.pad_bytes);
@@ -193,7 +195,7 @@ module wfec_dmd_ctrl_chan
           if (i_wr_resp_valid && resp_slot == 1'(s) && i_wr_resp.err) begin
             slot_nxt[s] = fail(slot_nxt[s], ST_BUS, 8'h01);
           end
-          if (i_wr_resp_valid && resp_slot == 1'(s) && i_wr_resp_parity) begin
+          if (resp_done && resp_slot == 1'(s) && i_wr_resp_parity) begin
             slot_nxt[s] = fail(slot_nxt[s], ST_PARITY, 8'd2);
           end
           if (i_acq_done && i_acq_result.err) slot_nxt[s] = fail(slot_nxt[s], ST_PARITY, 8'd1);
@@ -221,7 +223,7 @@ module wfec_dmd_ctrl_chan
           if (i_wr_resp_valid && resp_slot == 1'(s) && i_wr_resp.err) begin
             slot_nxt[s] = fail(slot_nxt[s], ST_BUS, 8'h01);
           end
-          if (i_wr_resp_valid && resp_slot == 1'(s) && i_wr_resp_parity) begin
+          if (resp_done && resp_slot == 1'(s) && i_wr_resp_parity) begin
             slot_nxt[s] = fail(slot_nxt[s], ST_PARITY, 8'd2);
           end
           if (wdog_fire) slot_nxt[s] = fail(slot_nxt[s], ST_WATCHDOG, 8'd2);
@@ -239,7 +241,7 @@ module wfec_dmd_ctrl_chan
       if (i_llr_take && take_slot == 1'(s)) begin
         slot_nxt[s].outstanding = slot_nxt[s].outstanding + LLR_OUT_W'(1);
       end
-      if (i_wr_resp_valid && resp_slot == 1'(s) && slot_r[s].outstanding != '0) begin
+      if (resp_done && resp_slot == 1'(s) && slot_r[s].outstanding != '0) begin
         slot_nxt[s].outstanding = slot_nxt[s].outstanding - LLR_OUT_W'(1);
         slot_nxt[s].llr_bytes   = slot_r[s].llr_bytes + resp_bytes;
       end
@@ -326,7 +328,7 @@ module wfec_dmd_ctrl_chan
   assign o_stop = stop_r;
   assign o_busy = is_free != '1;
 
-  // the channel and the last flag of a response are decoded by the caller
+  // the channel of a response is decoded by the caller
   logic [CH_W-1:0] unused_resp;
   assign unused_resp = i_wr_resp.ch;
 

@@ -305,9 +305,11 @@ module wfec_dmd_dma_wr
     o_resp.beats = b_head.req_beats;
     o_resp.pad_bytes = b_head.pad_bytes;
     o_resp.err = resp_err_r || b_err;
+    o_resp.final_burst = b_head.final_burst;
   end
 
-  assign o_resp_valid = b_fire && b_head.final_burst && !b_head.report;
+  // every llr burst answers at once, so an error is seen before the request's last response
+  assign o_resp_valid = b_fire && !b_head.report;
   assign o_resp_parity = parity_head;
   assign o_rpt_resp_valid = b_fire && b_head.final_burst && b_head.report;
   assign o_rpt_resp_err = resp_err_r || b_err;

@@ -291,6 +291,7 @@ package wfec_dmd_pkg;
     logic [4:0] beats;
     logic [3:0] pad_bytes;
     logic err;
+    logic final_burst;
   } dmd_wr_resp_t;
 
   // wfec_dmd_trk

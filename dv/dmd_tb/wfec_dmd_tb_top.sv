@@ -167,14 +167,23 @@ module wfec_dmd_tb_top;
   int log_file = 0;
   logic [31:0] aw_queue[$];
   logic [31:0] ar_queue[$];
+  logic [31:0] b_errors[$];
   logic [1:0] read_resp = 2'b00;
   always @(posedge clk) begin
     if (rst_n && awvalid && awready) aw_queue.push_back(awaddr);
-    if (rst_n && bvalid && bready && log_file != 0) begin
+    if (rst_n && bvalid && bready) begin
       if (aw_queue.size() == 0) fail("write response without a write address");
-      else $fdisplay(log_file, "b %0d %h %0d", cycle, aw_queue.pop_front(), bresp);
+      else begin
+        logic [31:0] addr;
+        addr = aw_queue.pop_front();
+        if (bresp[1]) b_errors.push_back(addr);
+        if (log_file != 0) $fdisplay(log_file, "b %0d %h %0d", cycle, addr, bresp);
+      end
     end
-    if (!rst_n) aw_queue.delete();
+    if (!rst_n) begin
+      aw_queue.delete();
+      b_errors.delete();
+    end
   end
 
   // reads complete in order on one id, so the address queue gives each burst's address
@@ -298,6 +307,22 @@ module wfec_dmd_tb_top;
     end
   endtask
 
+  // the first error response to a write burst at an address since reset
+  task automatic wait_b_error(logic [31:0] addr, longint unsigned limit);
+    longint unsigned start;
+    int found[$];
+    start = cycle;
+    forever begin
+      found = b_errors.find_first_index(a) with (a == addr);
+      if (found.size() != 0) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("write burst at %h: no error response after %0d cycles", addr, limit));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
   task automatic dump(longint unsigned addr, int unsigned bytes, string file_name);
     int out;
     out = $fopen(file_name, "w");
@@ -359,6 +384,8 @@ module wfec_dmd_tb_top;
         "wait_reg": wait_reg(12'(values[0]), 32'(values[1]), 32'(values[2]), values[3]);
         "reset_read": reset_read(int'(values[0]), 12'(values[1]), 32'(values[2]), 32'(values[3]));
         "hold_b": u_mem.set_hold_b(values[0][0]);
+        "hold_b_at": u_mem.set_hold_b_at(32'(values[0]));
+        "wait_b_error": wait_b_error(32'(values[0]), values[1]);
         "samples": begin
           stop_player();
           player_file = $fopen(words[1], "r");

@@ -538,7 +538,15 @@ def _predict(case, b):
         fail = b['llr_error']
         expect.update(kind='llr_bus', report=filled._replace(status=BUS, detail=1)._asdict(),
                       llr=_llr_plan(case, b, data, requests, fail, 'bus', None, fail))
-        b['error_range'] = (requests[fail].addr, requests[fail].addr + 8 * requests[fail].beats)
+        low, high = requests[fail].addr, requests[fail].addr + 8 * requests[fail].beats
+        if 'llr_error_burst' in b:
+            # bursts of the request, cut at 128-byte boundaries
+            cuts = [low] + list(range(low // 128 * 128 + 128, high, 128)) + [high]
+            k = b['llr_error_burst']
+            if not 0 <= k < len(cuts) - 1:
+                raise ValueError(f'burst {b["name"]}: request {fail} has {len(cuts) - 1} bursts')
+            low, high = cuts[k], cuts[k + 1]
+        b['error_range'] = (low, high)
         return expect
 
     # write-out, with every request already accepted
@@ -1257,9 +1265,10 @@ def _cause(expected, e, log, sample_cycle, problems):
         return None
     if kind in ('llr_bus', 'llr_parity'):
         plan = e['llr']
-        address = plan['out'] + 8 * plan['requests'][plan['fail']][0]
+        low = plan['out'] + 8 * plan['requests'][plan['fail']][0]
+        high = low + 8 * plan['requests'][plan['fail']][1]
         responses = [c for c, a, r in log['b']
-                     if a == address and (r != 0 or kind == 'llr_parity')]
+                     if low <= a < high and (r != 0 or kind == 'llr_parity')]
         if not responses:
             problems.append(f'recovery: no response of the failed request of burst {e["name"]}')
             return None

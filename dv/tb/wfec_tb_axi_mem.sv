@@ -114,6 +114,8 @@ module wfec_tb_axi_mem
   int unsigned r_gap = 0;
   int unsigned b_gap = 0;
   bit hold_b = 1'b0;
+  bit hold_b_at = 1'b0;
+  logic [AXI_AW-1:0] hold_b_addr = '0;
   bit guard_writes = 1'b0;
   error_range_t write_ranges[$];
   logic [AXI_AW-1:0] watch_low = '0;
@@ -241,8 +243,16 @@ module wfec_tb_axi_mem
     return 1'b0;
   endfunction
 
+  // a release drops the hold of one burst's response too
   function automatic void set_hold_b(bit hold);
     hold_b = hold;
+    if (!hold) hold_b_at = 1'b0;
+  endfunction
+
+  // the response to the burst at one address waits for set_hold_b(0), and every later one
+  function automatic void set_hold_b_at(logic [AXI_AW-1:0] addr);
+    hold_b_at   = 1'b1;
+    hold_b_addr = addr;
   endfunction
 
   // B responses to bursts inside [low, high) are counted in watch_ok
@@ -523,7 +533,9 @@ module wfec_tb_axi_mem
         if (resp.resp == RESP_OKAY && resp.addr >= watch_low && resp.addr < watch_high) watch_ok++;
       end
       if (!o_bvalid || i_bready) begin
-        if (resp_queue.size() > 0 && !hold_b && cycle >= resp_queue[0].ready_cycle && !rng_b.chance(
+        if (resp_queue.size() > 0 && !hold_b &&
+            !(hold_b_at && resp_queue[0].addr == hold_b_addr) &&
+            cycle >= resp_queue[0].ready_cycle && !rng_b.chance(
                 b_gap
             )) begin
           o_bvalid <= 1'b1;

@@ -46,6 +46,7 @@ module wfec_dmd_ctrl_chan_fv
     wr_resp = '0;
     wr_resp.beats = 5'd1;
     wr_resp.err = i_wr_resp_err;
+    wr_resp.final_burst = 1'b1;
   end
 
   wfec_dmd_ctrl_chan u_chan (

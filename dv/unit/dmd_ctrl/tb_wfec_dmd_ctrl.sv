@@ -452,6 +452,7 @@ module tb_wfec_dmd_ctrl;
     wr_resp.beats = 5'(beats);
     wr_resp.pad_bytes = 4'(pad);
     wr_resp.err = err;
+    wr_resp.final_burst = 1'b1;
     @(negedge clk);
     wr_resp_valid = 1'b0;
   endtask
@@ -806,6 +807,7 @@ module tb_wfec_dmd_ctrl;
     wr_resp.ch = 2;
     wr_resp.beats = 8;
     wr_resp.err = 1'b1;
+    wr_resp.final_burst = 1'b1;
     @(negedge clk);
     wr_resp_valid = 1'b0;
     expect_eq("stop after the error response", stop[2], 1);
