@@ -181,7 +181,8 @@ module wfec_dmd_ddc
   assign o_ch_load = load_r;
 
 `ifndef SYNTHESIS
-  // the queues together never hold more samples than there are enabled channels
+  // The queues together never hold more samples than there are enabled channels. A channel
+  // counts also in the cycle of its fall, when its queue still holds the sample being dropped.
   logic [CH_W+QUEUE_CW:0] backlog;
   logic [CH_W:0] enabled;
   always_comb begin
@@ -189,7 +190,7 @@ module wfec_dmd_ddc
     enabled = '0;
     for (int c = 0; c < CHANNELS; c++) begin
       backlog = backlog + (CH_W + QUEUE_CW + 1)'(queue_count[c]);
-      enabled = enabled + (CH_W + 1)'(i_ch_enable[c]);
+      enabled = enabled + (CH_W + 1)'(i_ch_enable[c] || enable_r[c]);
     end
   end
 
