@@ -66,6 +66,7 @@ module tb_wfec_vit;
       .i_out_done      (out_done),
       .i_out_err       (out_err),
       .i_out_resp      (out_resp),
+      .i_out_parity    (1'b0),
       .o_out_flush     (out_flush),
       .i_inject_group  (inject_group),
       .o_inject_taken  (inject_taken)
