@@ -136,8 +136,10 @@ cycle, as Arming in the specification requires, and the ``ABORT`` and the
 enable are free in every cycle, the one before ``armed`` included. A disable
 lowers ``arm`` in its own cycle and therefore cannot come one cycle before
 ``armed``. Requests, write responses and the report handshake each complete
-within three cycles, and the watchdog is off. The checks of responses against
-reports take most of the proof's time.
+within three cycles, and the watchdog is off. Each write response of the
+harness ends its request, so an error response on an earlier burst of a
+request is checked only by the top-level cases. The checks of responses
+against reports take most of the proof's time.
 
 The report queue and ring (``wfec_dmd_ctrl_rpt``) are not part of either
 proof. The assertions in ``wfec_dmd_ctrl`` check the whole path in simulation:
