@@ -167,14 +167,21 @@ module wfec_dmd_tb_top;
   int log_file = 0;
   logic [31:0] aw_queue[$];
   logic [31:0] ar_queue[$];
+  logic [31:0] b_seen[$];
   logic [1:0] read_resp = 2'b00;
   always @(posedge clk) begin
     if (rst_n && awvalid && awready) aw_queue.push_back(awaddr);
     if (rst_n && bvalid && bready && log_file != 0) begin
       if (aw_queue.size() == 0) fail("write response without a write address");
-      else $fdisplay(log_file, "b %0d %h %0d", cycle, aw_queue.pop_front(), bresp);
+      else begin
+        b_seen.push_back(aw_queue[0]);
+        $fdisplay(log_file, "b %0d %h %0d", cycle, aw_queue.pop_front(), bresp);
+      end
     end
-    if (!rst_n) aw_queue.delete();
+    if (!rst_n) begin
+      aw_queue.delete();
+      b_seen.delete();
+    end
   end
 
   // reads complete in order on one id, so the address queue gives each burst's address
@@ -282,6 +289,67 @@ module wfec_dmd_tb_top;
     end
   endtask
 
+  // a write response to a burst at an address, with logging on
+  task automatic wait_b(logic [31:0] addr, longint unsigned limit);
+    longint unsigned start;
+    int found[$];
+    start = cycle;
+    forever begin
+      found = b_seen.find_first_index(a) with (a == addr);
+      if (found.size() != 0) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("write response at %h: none after %0d cycles", addr, limit));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // a ring pointer register that has moved past a pointer, modulo 2**bits
+  task automatic wait_passed(logic [11:0] addr, longint unsigned pointer, int unsigned bits,
+                             longint unsigned limit);
+    logic [31:0] data;
+    longint unsigned start;
+    longint unsigned distance;
+    start = cycle;
+    forever begin
+      apb.read_ok(addr, data);
+      distance = (longint'(data) - pointer) & ((64'd1 << bits) - 1);
+      if (distance >= 1 && distance <= (64'd1 << (bits - 1))) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("apb %h = %h after %0d cycles, not past %0d", addr, data, limit, pointer));
+        break;
+      end
+      repeat (16) @(posedge clk);
+    end
+  endtask
+
+  // A DESC_TAIL write that withdraws the next descriptor is accepted only if the fetch has
+  // not decided on it, and refused if it has, so DESC_HEAD never passes DESC_TAIL.
+  int unsigned withdraw_accepted = 0;
+  int unsigned withdraw_refused = 0;
+  task automatic withdraw(logic [31:0] value, logic [31:0] old_tail);
+    logic [31:0] data;
+    logic [31:0] head;
+    logic [31:0] tail;
+    bit err;
+    apb.access(1'b1, 12'h020, value, 4'b1111, data, err);
+    repeat (64) @(posedge clk);
+    apb.read_ok(12'h024, head);
+    apb.read_ok(12'h020, tail);
+    if (err) begin
+      withdraw_refused++;
+      note($sformatf("withdraw: DESC_TAIL %0d refused, DESC_HEAD %0d", value, head));
+      check_eq(tail, old_tail, "DESC_TAIL after a refused withdraw");
+      check_eq(head, old_tail, "DESC_HEAD after a refused withdraw");
+    end else begin
+      withdraw_accepted++;
+      note($sformatf("withdraw: DESC_TAIL %0d accepted, DESC_HEAD %0d", value, head));
+      check_eq(tail, value, "DESC_TAIL after an accepted withdraw");
+      check_eq(head, value, "DESC_HEAD after an accepted withdraw");
+    end
+  endtask
+
   // the first write burst to an address since reset
   task automatic wait_write_end(logic [31:0] addr, longint unsigned limit);
     longint unsigned start;
@@ -359,6 +427,16 @@ module wfec_dmd_tb_top;
         "wait_reg": wait_reg(12'(values[0]), 32'(values[1]), 32'(values[2]), values[3]);
         "reset_read": reset_read(int'(values[0]), 12'(values[1]), 32'(values[2]), 32'(values[3]));
         "hold_b": u_mem.set_hold_b(values[0][0]);
+        "hold_ar": u_mem.hold_ar(values[0]);
+        "wait_b": wait_b(32'(values[0]), values[1]);
+        "wait_passed": wait_passed(12'(values[0]), values[1], int'(values[2]), values[3]);
+        "withdraw": withdraw(32'(values[0]), 32'(values[1]));
+        "withdraw_both": begin
+          check(withdraw_accepted != 0, "withdraw: no trial was accepted before the fetch");
+          check(withdraw_refused != 0, "withdraw: no trial was refused after the fetch");
+          note($sformatf("withdraw: %0d accepted, %0d refused", withdraw_accepted,
+                         withdraw_refused));
+        end
         "samples": begin
           stop_player();
           player_file = $fopen(words[1], "r");

@@ -539,6 +539,13 @@ def _predict(case, b):
         expect.update(kind='llr_bus', report=filled._replace(status=BUS, detail=1)._asdict(),
                       llr=_llr_plan(case, b, data, requests, fail, 'bus', None, fail))
         b['error_range'] = (requests[fail].addr, requests[fail].addr + 8 * requests[fail].beats)
+        if 'llr_error_range' in b:
+            # one AXI burst of the failing request, the request's other bursts answered OKAY
+            low, high = (number(v) for v in b['llr_error_range'])
+            b['error_range'] = (number(b['out']) + low, number(b['out']) + high)
+            if not (requests[fail].addr <= b['error_range'][0] < b['error_range'][1]
+                    <= requests[fail].addr + 8 * requests[fail].beats):
+                raise ValueError(f'burst {b["name"]}: llr_error_range outside request {fail}')
         return expect
 
     # write-out, with every request already accepted
@@ -724,6 +731,10 @@ def _build_phase(spec, out_dir, prefix, first, last):
         script.add('log', 'b.log')
 
     def ring(bs):
+        top = max(b['pointer'] for b in bs)
+        if spec.get('post_after_head') and top >= case.ring_size:
+            script.add('wait_passed', regs.DESC_HEAD, (top - case.ring_size) % (2 * case.ring_size),
+                       case.ring_log2 + 1, number(spec.get('post_wait', 200000)))
         for b in bs:
             for k, word in enumerate(_descriptor_words(case, b)):
                 slot = case.desc_base + 32 * (b['pointer'] % case.ring_size)
@@ -826,8 +837,12 @@ def _build_phase(spec, out_dir, prefix, first, last):
         if e['llr'] is not None:
             e['llr']['file'] = prefix + e['llr']['file']
 
+    if spec.get('match') == 'channel':
+        for e in expected_bursts:
+            e['any'] = e['any'] + ['index']
     expected = {
         'lines': len(lines),
+        'match': spec.get('match', 'index'),
         'ring_log2': case.ring_log2, 'rpt_base': case.rpt_base,
         'snapshots': snapshots, 'bursts': expected_bursts, 'allowed': allowed,
         'error_ranges': [list(b['error_range']) for b in case.bursts if 'error_range' in b],
@@ -871,9 +886,75 @@ def _refill(case, script, later, chunk, snapshots, prefix, ring):
     return reported
 
 
+def withdraw_build(spec, out_dir):
+    """DESC_TAIL written back to DESC_HEAD at every cycle offset around a fetch decision.
+
+    Each trial starts from a reset with descriptors of channel 0 far in the future, so the
+    first waits as the channel's pending burst and no sample is needed. An ABORT then lets
+    the fetch go on: 'queue' aborts the oldest queued descriptor, which frees a dispatch
+    entry, and 'ring' aborts the pending burst of a full ring, whose report frees the ring.
+    The withdraw must either come before the decision and be accepted, or be refused.
+    """
+    options = spec['withdraw']
+    case = Case(dict(spec, bursts=[]))
+    sets = case.coefficient_sets()
+    for c in case.channels.values():
+        c.setdefault('gain', 0x1000)
+    trigger = options.get('trigger', 'queue')
+    count = {'queue': 6, 'ring': case.ring_size + 1}[trigger]
+    aborted = {'queue': 1, 'ring': 0}[trigger]
+    modulus = 2 * case.ring_size
+    words = []
+    for pointer in range(count):
+        b = {'ch': 0, 'start': 0x4000_0000 + 0x10_0000 * pointer, 'n': 64, 'uw': 0,
+             'uw_len': 32, 'w': 4, 'out': 0x0010_0000 + 0x1000 * pointer, 'enable_time': 0}
+        words.append(_descriptor_words(case, b))
+    script = Script()
+    allowed = [(case.rpt_base, case.rpt_base + 32 * case.ring_size)]
+    for delay in range(*options['delays']):
+        script.add('reset', 8)
+        _setup(case, script, sets)
+        script.add('allow', *allowed[0])
+        if delay == options['delays'][0]:
+            script.add('log', 'b.log')
+        for pointer in range(min(count, case.ring_size)):
+            for k, word in enumerate(words[pointer]):
+                script.add('word', case.desc_base + 32 * pointer + 4 * k, word)
+        script.write(regs.CH_ENABLE, 1)
+        script.write(regs.CTRL, 1)
+        if trigger == 'queue':
+            # one pending, four queued, the sixth waits for an entry
+            script.write(regs.DESC_TAIL, count)
+            script.add('wait_reg', regs.DESC_HEAD, count - 1, 0x1FF, 4000)
+        else:
+            # the ring is full of bursts in flight, and the next one is posted into slot 0
+            script.write(regs.DESC_TAIL, case.ring_size)
+            script.add('wait_reg', regs.DESC_HEAD, case.ring_size, 0x1FF, 4000)
+            for k, word in enumerate(words[case.ring_size]):
+                script.add('word', case.desc_base + 4 * k, word)
+            script.write(regs.DESC_TAIL, (case.ring_size + 1) % modulus)
+        script.add('wait', 200)
+        script.write(regs.ABORT, aborted)
+        if delay:
+            script.add('wait', delay)
+        script.add('withdraw', (count - 1) % modulus, count % modulus)
+        script.add('wait', 200)
+        script.add('read', regs.RPT_TAIL, 1, 0x1FF)
+    script.add('withdraw_both')
+    (out_dir / 'script.txt').write_text('\n'.join(script.lines) + '\n')
+    expected = {'lines': 0, 'ring_log2': case.ring_log2, 'rpt_base': case.rpt_base,
+                'snapshots': [], 'bursts': [], 'allowed': allowed, 'error_ranges': [],
+                'max_cycles': 3000 * len(range(*options['delays'])) + 100 * len(script.lines)
+                + 100000}
+    (out_dir / 'expected.json').write_text(json.dumps(expected))
+    return expected
+
+
 def build(spec, out_dir):
     out_dir = Path(out_dir)
     out_dir.mkdir(parents=True, exist_ok=True)
+    if 'withdraw' in spec:
+        return withdraw_build(spec, out_dir)
     if 'random' in spec:
         spec = random_spec(spec['random'])
         (out_dir / 'case.json').write_text(json.dumps(spec, indent=1))
@@ -1051,8 +1132,14 @@ def compare(expected, out_dir):
     open_bursts = sorted(expected['bursts'], key=lambda e: e['pointer'])
     matched = {}
     for pointer, got in reports:
-        candidates = [e for e in open_bursts if e['pointer'] % size == got.index
-                      and e['name'] not in matched and not e['halted']]
+        # Two bursts read from one ring slot may be in flight together, so such a case
+        # matches a report to the oldest open burst of its channel and leaves index alone.
+        if expected.get('match') == 'channel':
+            candidates = [e for e in open_bursts if e['channel'] == got.channel
+                          and e['name'] not in matched and not e['halted']]
+        else:
+            candidates = [e for e in open_bursts if e['pointer'] % size == got.index
+                          and e['name'] not in matched and not e['halted']]
         if not candidates:
             problems.append(f'report {pointer}: index {got.index} matches no open descriptor')
             continue

@@ -114,6 +114,7 @@ module wfec_tb_axi_mem
   int unsigned r_gap = 0;
   int unsigned b_gap = 0;
   bit hold_b = 1'b0;
+  longint unsigned ar_hold_end = 0;
   bit guard_writes = 1'b0;
   error_range_t write_ranges[$];
   logic [AXI_AW-1:0] watch_low = '0;
@@ -243,6 +244,11 @@ module wfec_tb_axi_mem
 
   function automatic void set_hold_b(bit hold);
     hold_b = hold;
+  endfunction
+
+  // ARREADY stays low for the given number of cycles from now
+  function automatic void hold_ar(longint unsigned cycles);
+    ar_hold_end = cycle + cycles;
   endfunction
 
   // B responses to bursts inside [low, high) are counted in watch_ok
@@ -401,7 +407,7 @@ module wfec_tb_axi_mem
         ar_count++;
         log_event(ar_log, i_araddr, RESP_OKAY);
       end
-      o_arready <= !rng_ar.chance(ar_stall);
+      o_arready <= !rng_ar.chance(ar_stall) && cycle + 1 >= ar_hold_end;
 
       // read data, in order
       if (o_rvalid && i_rready) begin
