@@ -14,6 +14,10 @@ except ImportError as error:
 CASES = Path(__file__).resolve().parents[2] / 'tests' / 'cases' / 'dmd'
 NAMES = sorted(path.stem for path in CASES.glob('*.json'))
 
+# the withdraw sweep has no bursts, only register checks in the simulation
+SWEEPS = [name for name in NAMES if 'withdraw' in json.loads((CASES / f'{name}.json').read_text())]
+BURST_CASES = [name for name in NAMES if name not in SWEEPS]
+
 
 def hex_lines(data):
     return ''.join(data[i:i + 32].hex() + '\n' for i in range(0, len(data), 32))
@@ -102,7 +106,7 @@ def test_every_case_is_listed():
     assert len(NAMES) >= 24
 
 
-@pytest.mark.parametrize('name', NAMES)
+@pytest.mark.parametrize('name', BURST_CASES)
 def test_case_builds_and_matches_itself(built, name):
     expected, out = built[name]
     assert expected['max_cycles'] > 0
@@ -307,11 +311,42 @@ def test_figures_without_the_player_start_fail(built):
     assert any('start of the sample player' in p for p in problems), problems
 
 
+@pytest.mark.parametrize('name', SWEEPS)
+def test_withdraw_sweep_has_a_trial_per_delay(built, name):
+    expected, out = built[name]
+    spec = json.loads((CASES / f'{name}.json').read_text())
+    delays = range(*spec['withdraw']['delays'])
+    lines = (out / 'script.txt').read_text().splitlines()
+    assert sum(line.startswith('withdraw ') for line in lines) == len(delays)
+    assert sum(line.startswith('reset ') for line in lines) == len(delays)
+    assert lines[-1] == 'withdraw_both'
+    assert expected['bursts'] == []
+
+
+def test_llr_error_range_covers_one_axi_burst(built):
+    expected, _ = built['dmd_err_first_abort']
+    assert expected['error_ranges'] == [[0x1000C0, 0x100100]]
+
+
+def test_report_on_another_channel_is_found(built):
+    expected, out = built['dmd_fetch_long_ring4']
+    assert expected['match'] == 'channel'
+    fake_outputs(expected, out)
+    path = out / expected['snapshots'][0]['file']
+    data = bytearray(bytes.fromhex(''.join(path.read_text().split())))
+    data[1] ^= 1
+    path.write_text(hex_lines(bytes(data)))
+    problems = dmd_case.compare(expected, out)
+    assert any('no report' in p for p in problems), problems
+
+
 def plain(spec):
     """A one-phase case without events, faults or forced outcomes, rung at time 0."""
     if 'report_queue' in spec:
         spec = dmd_case.report_queue_spec(spec['report_queue'])
     if 'phases' in spec or spec.get('events') or spec.get('throughput', {}).get('refill'):
+        return False
+    if 'withdraw' in spec:
         return False
     return all(not ({'desc_fault', 'llr_error', 'expect', 'ring_at', 'pointer', 'raw'} & set(b))
                for b in spec.get('bursts', []))
