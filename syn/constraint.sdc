@@ -8,9 +8,9 @@ set in_min 0.5
 set out_max 3.0
 set out_min 0.5
 
-# ports between layout parts: the driving part must bring the signal out within part_arrival of
-# the clock edge, so that the receiving part keeps the rest of the period
-set part_arrival 3.0
+# ports between layout parts: the driving part must bring the signal out within half the period
+# of the clock edge at its clock pin, and the receiving part keeps the other half
+set part_arrival [expr {$clk_period / 2.0}]
 set part_hold 0.5
 
 # integration: a moderate buffer drives every input, and every output sees a few loads and a wire

@@ -1,6 +1,8 @@
 # figures of a finished layout run, read by scripts/pnr_report.py
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
+# the constraints as they stand, which may be newer than those the run was built with
+read_sdc $::env(SDC_FILE)
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 

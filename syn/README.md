@@ -56,8 +56,8 @@ and macros not counted) before its long stages.
 | load on every output | 0.010 pF |
 | block ports, input delay, max and min | 3.0 ns, 0.5 ns |
 | block ports, output delay, max and min | 3.0 ns, 0.5 ns |
-| ports between parts, input delay, max and min | 3.0 ns, 0.5 ns |
-| ports between parts, output delay, max and min | 9.5 ns, -0.5 ns |
+| ports between parts, input delay, max and min | 6.25 ns, 0.5 ns |
+| ports between parts, output delay, max and min | 6.25 ns, -0.5 ns |
 | corners | slow (1.08 V, 125 C), fast (1.32 V, -40 C; SRAM -55 C) |
 | hold repair margin | 0.2 ns |
 
@@ -65,8 +65,11 @@ The block ports (APB, AXI and `o_irq`) are met by the integration. A port betwee
 every port of `wfec_siso` and `wfec_vit_metric`, every port of the rest of `wfec_vit`, and every
 port that `cut.tcl` makes from the pin of a unit cut out, apart from the clock and the reset. Its
 input and output delays add up to the period. The driving part must bring the signal out within
-3.0 ns of the clock edge and hold it for 0.5 ns after the edge, and the receiving part is timed
-with the same figures.
+half the period (6.25 ns) of the clock edge at its clock pin and hold it for 0.5 ns after the
+edge, and the receiving part is timed with the same figures. The delays are taken from the
+clock edge at the part's clock pin, so a part's own clock tree (about 2 ns of insertion delay
+at the slow corner in `wfec_siso`) counts against its outputs and for its inputs, as it does in
+the assembled engine.
 
 A path from a register of one part to a register of another therefore meets the period in the
 assembled engine when both parts pass, provided that no part has a combinational path from an
@@ -105,7 +108,8 @@ macro supplies are tied to `VDD`.
 `scripts/pnr_report.py`. A run that is started by hand or still going is read with
 `make pnr-report PNR_UNITS=vit`. The report needs the timing log that `pnr_sta.tcl` writes after
 the final stage and the router's DRC report, and fails when either, or a section of either, is
-missing.
+missing. `pnr_sta.tcl` reads `constraint.sdc` again over the flow's final constraints, so a
+routed part is judged by the constraints as they stand.
 
 `make synth` prints cells, flops, macros and area per top-level instance, the worst setup slack
 at the slow corner of the synthesized netlist and after global placement with the flow's design
