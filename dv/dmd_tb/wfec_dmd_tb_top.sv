@@ -250,16 +250,16 @@ module wfec_dmd_tb_top;
   endtask
 
   task automatic wait_reg(logic [11:0] addr, logic [31:0] value, logic [31:0] mask,
-                          longint unsigned limit);
+                          longint unsigned limit, bit differ = 1'b0);
     logic [31:0] data;
     longint unsigned start;
     start = cycle;
     forever begin
       apb.read_ok(addr, data);
-      if ((data & mask) == (value & mask)) break;
+      if (((data & mask) == (value & mask)) != differ) break;
       if (cycle - start > limit) begin
-        fail($sformatf("apb %h = %h after %0d cycles, expected %h under mask %h", addr, data,
-                       limit, value, mask));
+        fail($sformatf("apb %h = %h after %0d cycles, expected %s%h under mask %h", addr, data,
+                       limit, differ ? "other than " : "", value, mask));
         break;
       end
       repeat (16) @(posedge clk);
@@ -374,6 +374,8 @@ module wfec_dmd_tb_top;
         "wait_samples": while (player_busy) @(posedge clk);
         "at_line": wait_line(values[0]);
         "wait_reg": wait_reg(12'(values[0]), 32'(values[1]), 32'(values[2]), values[3]);
+        "wait_reg_not":
+        wait_reg(12'(values[0]), 32'(values[1]), 32'(values[2]), values[3], 1'b1);
         "reset_read": reset_read(int'(values[0]), 12'(values[1]), 32'(values[2]), 32'(values[3]));
         "hold_b": u_mem.set_hold_b(values[0][0]);
         "hold_ar": u_mem.set_hold_ar(int'(values[0]));

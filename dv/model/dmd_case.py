@@ -44,6 +44,9 @@ ACQ_RESPONSE = {4: 2160, 5: 2432, 8: 3888, 16: 6396, 32: 11548, 64: 21908, 128: 
 # cycles that a script command waits for the last LLR beat of a burst in write-out
 WRITE_WAIT = 200000
 
+# cycles that a doorbell waits for DESC_HEAD to pass the slot it writes
+HEAD_WAIT = 400000
+
 # a burst that never ran reports before an older running burst of its channel when the
 # older one still needs this many input samples after the younger one ends
 ORDER_MARGIN = 4000
@@ -67,6 +70,7 @@ class Case:
         self.ring_log2 = ring.get('log2', 5)
         self.ring_size = 1 << self.ring_log2
         self.desc_base = number(ring.get('desc_base', 0x0001_0000))
+        self.wait_head = bool(ring.get('wait_head', False))
         self.rpt_base = number(ring.get('rpt_base', 0x0002_0000))
         self.axi = spec.get('axi', {})
         self.wdog = number(spec.get('watchdog', 0))
@@ -724,6 +728,14 @@ def _build_phase(spec, out_dir, prefix, first, last):
         script.add('log', 'b.log')
 
     def ring(bs):
+        # firmware writes a slot again only once DESC_HEAD has passed its earlier descriptor,
+        # which with DESC_TAIL at the slot's pointer is any DESC_HEAD but the earlier pointer
+        reused = [b for b in bs if b['pointer'] >= case.ring_size]
+        if case.wait_head and reused:
+            if len(bs) != 1:
+                raise ValueError('a doorbell that waits for DESC_HEAD rings one descriptor')
+            earlier = (reused[0]['pointer'] - case.ring_size) % (2 * case.ring_size)
+            script.add('wait_reg_not', regs.DESC_HEAD, earlier, 0x1FF, HEAD_WAIT)
         for b in bs:
             for k, word in enumerate(_descriptor_words(case, b)):
                 slot = case.desc_base + 32 * (b['pointer'] % case.ring_size)
