@@ -264,9 +264,11 @@ or in the specification, and each has the test or proof named.
        advances, and the fetch reads the older burst's ring slot again, so
        two bursts in flight carry one index.
      - high
-     - A busy bit per ring slot holds the fetch until that slot's report is
-       written.
-     - ``formal/dmd_ctrl_fetch``, ``dmd_ring_slot_reuse``
+     - Reports and ``ABORT`` name a burst by its 16-bit descriptor number,
+       which no two bursts in flight share, so the fetch reads a slot again
+       without waiting for its report.
+     - ``formal/dmd_ctrl_fetch``, ``dmd_ring_slot_reuse``,
+       ``dmd_ring_long_burst``, ``dmd_ring_reuse_abort``
    * - C8
      - An ``ABORT`` in the cycle of ``armed[c]``, or one cycle before it,
        reports the burst as pending and sends no stop, so the tracker runs it

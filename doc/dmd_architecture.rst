@@ -656,12 +656,18 @@ no more than 16 bursts are in flight. With a larger ring that stays full,
 fetching goes on until the bursts in flight reach the ring size, and the
 reports beyond the twentieth then wait in their slots.
 
-The fetch keeps one busy bit per ring slot, set when the slot's descriptor
-read is accepted and cleared when the write of that burst's report is
-answered with OKAY, where ``RPT_TAIL`` advances. The bit at the fetch pointer
-must be clear before the next read, so a slot is never read again while the
-burst read from it earlier is in flight, even when reports come out of ring
-order. A halt flush or a ring restart clears every bit.
+A burst's tag is its 16-bit descriptor number (``TAG_W``), the fetch's read
+pointer counted without the ring's wrap. The tag travels with the burst
+through the dispatch queue, the channel slot and the report queue, whose RAM
+word widens with it, and leaves in report word 6. The report's index is the
+tag's low ``L`` bits. ``ABORT`` compares its 16 bits with the four dispatch
+entries and the two slots of each channel. A slot can be read again while its
+earlier burst is in flight, because the tags stay unique. The fetch counts
+the bursts in flight with a tag in each half of the number space, adding one
+at a read decision and taking one off when a report write is answered with
+OKAY, from the tag in the report's data. A read whose tag starts a half waits
+until that half's count is zero. A ring restart clears the counts, and a
+halt leaves them to that restart.
 
 Arbitration
 -----------
@@ -927,7 +933,8 @@ array                         bits                     reason
 The same pass lists the constant tables as ROMs, which map to logic (Constant
 tables). It counted 50,271 flip-flop bits in registers outside the memories
 before the gain register of the front end (128 bits), the tracker fetch's
-written flags (32 bits), the fetch's ring slot bits (256 bits) and the
+written flags (32 bits), the fetch's counts of bursts in flight (18 bits),
+the wider tags (8 bits in each of 4 dispatch entries and 16 slots) and the
 demapper's stale counts were added, and has not been run again since.
 
 Reset

@@ -102,8 +102,8 @@ Report paths
 The controller is proved in two parts, because a harness around the whole of
 ``wfec_dmd_ctrl`` reached only depth 23 in five minutes.
 
-``formal/dmd_ctrl_fetch`` proves that no ring slot is read while the burst
-read from it earlier has no report written, that ``DESC_HEAD`` counts the
+``formal/dmd_ctrl_fetch`` proves that no descriptor number is given to a
+read while a burst with that number is in flight, that ``DESC_HEAD`` counts the
 reads whose last beat has arrived, that the reads decided, which a
 ``DESC_TAIL`` write must keep, include a decision in the current cycle, that
 a read goes to the slot of its own pointer, that every fetched descriptor
@@ -120,7 +120,10 @@ taken within ``CHANNELS + 1`` cycles. ``DESC_TAIL`` stays within a ring of
 ``DESC_HEAD`` and never withdraws a read that has been decided, as the
 registers enforce. ``RPT_TAIL`` advances only over
 descriptors that have left the dispatch queue, in any order, and the harness
-names the ring index of each report that it passes. The first descriptor can
+names the descriptor number of each report that it passes. Descriptor
+numbers are 3 bits wide in the proof, so the number space wraps every two
+trips around the ring of four and the wait at the start of a half is
+reached. The first descriptor can
 arrive by cycle 6, so a miss of the bound can show within depth 24 only for
 the first few descriptors.
 
@@ -146,9 +149,8 @@ reports take most of the proof's time.
 
 The report queue and ring (``wfec_dmd_ctrl_rpt``) are not part of either
 proof. The assertions in ``wfec_dmd_ctrl`` check the whole path in simulation:
-one report queued and one written per fetched descriptor, no ring slot read
-again before the report of the burst read from it has been written, dispatch
-in ring order, the order of bursts that ran on each channel, the bound of 45
+one report queued and one written per fetched descriptor, no descriptor
+number given twice to bursts in flight, dispatch in ring order, the order of bursts that ran on each channel, the bound of 45
 cycles while the report queue takes reports, and the stop after an abort of a
 running burst. The bound there starts from the fetch unit's own check result, where the
 proof computes the checks itself.

@@ -157,7 +157,8 @@ offset   name               access  reset        fields
                                                  ``IRQ_STATUS``
 0x038    ``WDOG_LIMIT``     RW      0            [31:0] watchdog limit in
                                                  cycles, 0 disables
-0x03C    ``ABORT``          WO      0            [7:0] ring index to abort
+0x03C    ``ABORT``          WO      0            [15:0] descriptor number to
+                                                 abort
 0x040    ``ERR_INJECT``     RW      0            [3:0] group for a one-shot
                                                  parity inversion, 0 to 6
 0x044    ``FATAL_INFO``     RO      0            [3:0] cause, [16:8]
@@ -219,7 +220,8 @@ Rings
 ``CTRL.enable`` is 0 and ``STATUS.busy`` is 0. A write at another time, or a
 ``RING_SIZE`` value outside 1 to 8, gets ``o_pslverr`` and has no effect. A
 successful write of ``RING_SIZE`` also sets ``DESC_HEAD``, ``DESC_TAIL``,
-``RPT_HEAD`` and ``RPT_TAIL`` to zero and clears the halted state.
+``RPT_HEAD`` and ``RPT_TAIL`` to zero, restarts the descriptor numbers at
+zero and clears the halted state.
 
 ``DESC_TAIL`` is written as the doorbell. A write whose distance from
 ``DESC_HEAD`` to the new value exceeds the ring size, or is smaller than the
@@ -291,9 +293,9 @@ at 1.
 Abort and error injection
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A write to ``ABORT`` names a ring index. The outcome is given in Errors,
-abort and watchdog. ``ERR_INJECT`` is described in Parity and error injection.
-A value above 6 gets ``o_pslverr``.
+A write to ``ABORT`` names a descriptor number (Burst flow and report order).
+The outcome is given in Errors, abort and watchdog. ``ERR_INJECT`` is
+described in Parity and error injection. A value above 6 gets ``o_pslverr``.
 
 Descriptor
 ----------
@@ -410,6 +412,7 @@ word  bits     field          meaning
 5     [31:16]  rate           timing-loop rate after the last symbol, two's
                               complement
 6     [14:0]   llr_bytes      LLR bytes written
+6     [31:16]  seq            descriptor number (Burst flow and report order)
 7     [15:0]   gain           LLR gain used for the burst
 ====  =======  =============  =================================================
 
@@ -439,8 +442,8 @@ gain_fixed 1 and zero otherwise. With a parity error in acquisition (status
 2, detail 1), words 1 to 5 hold the result as delivered, whether or not
 ``found`` is set, and ``gain`` follows the same rule.
 
-A descriptor read that ends in an error response or a parity error gives the
-slot a report with ``index`` from the ring index and ``channel`` from word 0
+A descriptor read that ends in an error response or a parity error gives a
+report with the ``index`` and ``seq`` of its read, ``channel`` from word 0
 bits 2:0 as received, which may be unreliable, and every other field zero
 except status and detail.
 
@@ -1652,15 +1655,14 @@ order. An entry is freed when its descriptor is dispatched, or when its
 descriptor has been reported and every older entry has been freed.
 
 1. Fetch. The fetch reads the ring at its own read pointer, which equals
-   ``DESC_HEAD`` plus the reads decided whose last beat has not arrived.
-   While ``CTRL.enable`` is 1, the block is not halted, the read pointer
-   differs from ``DESC_TAIL``, the dispatch queue has a free entry, the
-   number of bursts in flight is below the ring size and the burst read
-   earlier from the ring slot at the read pointer is no longer in flight, a
-   read of that slot is decided and the read pointer advances. The
-   descriptor is read into a free entry. Descriptor reads complete in issue
-   order, and ``DESC_HEAD`` advances in the cycle after the last beat of a
-   read, so it passes a slot only when nothing more is read from it.
+   ``DESC_HEAD`` plus the reads decided whose last beat has not arrived. While
+   ``CTRL.enable`` is 1, the block is not halted, the read pointer differs
+   from ``DESC_TAIL``, the dispatch queue has a free entry, the number of
+   bursts in flight is below the ring size and the next descriptor number is
+   free (below), a read of that slot is decided and the read pointer advances.
+   The descriptor is read into a free entry. Descriptor reads complete in
+   issue order, and ``DESC_HEAD`` advances in the cycle after the last beat of
+   a read, so it passes a slot only when nothing more is read from it.
 2. Check. Every descriptor is checked in the cycle in which the last beat of
    its read arrives (Checks). A descriptor that fails, or whose read failed,
    is reported at once and is never converted or dispatched, whatever waits
@@ -1698,7 +1700,7 @@ descriptor has been reported and every older entry has been freed.
 Every fetched descriptor gets exactly one report. Reports are in completion
 order, not ring order, and the order among reports of bursts that complete
 within a few cycles of each other is not specified. A testbench matches
-reports to descriptors by ``index``. Two bursts that both became running on
+reports to descriptors by ``seq``. Two bursts that both became running on
 one channel are reported in ring order, because the younger one's report
 waits for the older one's. A burst that never ran (illegal, late, aborted
 while pending or before dispatch, or failed in its descriptor read) is
@@ -1729,19 +1731,27 @@ bursts are then in flight.
 A burst is in flight from the issue of its descriptor read until
 ``RPT_TAIL`` advances over its report. Because reports are in completion
 order, ``RPT_TAIL`` can pass the report of a younger burst while an older one
-is still in flight, so the count of bursts in flight alone does not keep ring
-indices apart. The fetch therefore waits at a ring slot whose earlier burst
-is still in flight, and the descriptors behind it in the ring wait with it. At
-most one burst in flight has a given ring index, and the reports of the bursts
-read from one slot are written in the order of their reads.
+is still in flight. A ring slot can then be read again while the burst read
+from it earlier is in flight, and two bursts in flight can share a ring
+index. The number of bursts in flight never exceeds the ring size.
+
+Each descriptor read gets a 16-bit descriptor number, the number of
+descriptors read before it since the last successful ``RING_SIZE`` write,
+modulo ``2**16``. Its low ``L`` bits are the ring index, so firmware knows the
+number of every descriptor that it posts. The report carries the number in
+``seq`` and ``ABORT`` names it. No two bursts in flight have the same number:
+the fetch does not decide a read whose number is a multiple of ``2**15`` while
+a burst in flight has a number in the same half of the number space, which can
+only be a burst read at least ``2**15`` descriptors earlier. The fetch waits
+there until that burst's report has been written. Ring slots never hold up the
+fetch.
 
 Firmware writes a descriptor into the slot at ``DESC_TAIL`` before it moves
 ``DESC_TAIL`` past it. A descriptor slot can be written again once
 ``DESC_HEAD`` has passed it, even while the burst read from it is in flight.
-The block reads the new descriptor only after the report of that burst has
-been written, so each report and each ``ABORT`` of the index refer to the
-descriptor that the slot held when the burst in flight was read. A report slot
-is free again when firmware has moved ``RPT_HEAD`` past it.
+Each report and each ``ABORT`` then names its burst by descriptor number,
+whatever the slot holds now. A report slot is free again when firmware has
+moved ``RPT_HEAD`` past it.
 
 Errors, abort and watchdog
 --------------------------
@@ -1796,23 +1806,22 @@ flags on descriptor reads.
 Abort
 ~~~~~
 
-A write to ``ABORT`` names a ring index. If a fetched burst with that index
-has not finished, it ends with status 5. A burst that reached a channel has
-finished when its report is ready to be queued. A burst that never reached a
-channel has finished once its outcome is decided (a failed check, a late
+A write to ``ABORT`` names a descriptor number. If a fetched burst with that
+number has not finished, it ends with status 5. A burst that reached a channel
+has finished when its report is ready to be queued. A burst that never reached
+a channel has finished once its outcome is decided (a failed check, a late
 placement, a failed descriptor read or an earlier abort), even while its
 report waits for the report queue. A descriptor in the dispatch queue is
 reported at once with detail 0, or once the last beat of its read has arrived
 if that comes later. A pending burst is reported with detail 1, at once if
 ``arm[c]`` is low in the cycle of the access. If ``arm[c]`` is high, the
-tracker may take the burst up in that cycle (Arming), so ``stop[c]`` is
-pulsed in the next cycle and the report is queued no earlier than two cycles
-after the stop. A running burst is stopped and drained. A burst in write-out
-awaits its responses. Otherwise ``IRQ_STATUS[2]`` (abort miss) is set in the cycle after
-the access, so a read that follows the write sees it, and no burst changes.
-Because a ring slot is not read again while the burst read from it is in
-flight, at most one burst matches. A burst that already has an error keeps its
-status.
+tracker may take the burst up in that cycle (Arming), so ``stop[c]`` is pulsed
+in the next cycle and the report is queued no earlier than two cycles after
+the stop. A running burst is stopped and drained. A burst in write-out awaits
+its responses. Otherwise ``IRQ_STATUS[2]`` (abort miss) is set in the cycle
+after the access, so a read that follows the write sees it, and no burst
+changes. Because no two bursts in flight share a descriptor number, at most
+one burst matches. A burst that already has an error keeps its status.
 
 A fall of a channel's ``CH_ENABLE`` bit aborts, as above, the channel's
 pending and running bursts and every descriptor of the channel that passed

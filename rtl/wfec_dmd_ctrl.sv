@@ -143,7 +143,7 @@ module wfec_dmd_ctrl
 
   // the report write holds its data until the response, which advances RPT_TAIL
   assign rpt_done = i_rpt_resp_valid && !i_rpt_resp_err;
-  assign rpt_done_tag = TAG_W'(o_rpt_wr_data[0][7:0]);
+  assign rpt_done_tag = o_rpt_wr_data[3][16+:TAG_W];
 
   assign busy = fetch_busy || chan_busy != '0 || rpt_busy || draining;
   assign abort_hit = fetch_abort_hit || chan_abort_hit != '0;
@@ -216,44 +216,44 @@ module wfec_dmd_ctrl
   );
 
   wfec_dmd_ctrl_fetch u_fetch (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_enable      (enable),
-      .i_halted      (halted),
-      .i_flush       (flush),
-      .i_ring_restart(ring_restart),
-      .i_desc_base   (desc_base),
-      .i_ring_log2   (ring_log2),
-      .i_desc_tail   (desc_tail),
-      .i_rpt_tail    (rpt_tail),
-      .i_rpt_done    (rpt_done),
-      .i_rpt_done_tag(rpt_done_tag),
-      .o_desc_head   (desc_head),
-      .o_desc_read   (desc_read),
-      .o_busy        (fetch_busy),
-      .o_rd_valid    (o_desc_rd_valid),
-      .o_rd_addr     (o_desc_rd_addr),
-      .i_rd_ready    (i_desc_rd_ready),
-      .i_beat_valid  (i_desc_beat_valid),
-      .i_beat_data   (i_desc_beat_data),
-      .i_beat_err    (i_desc_beat_err),
-      .i_beat_parity (i_desc_beat_parity),
-      .i_beat_resp   (i_desc_beat_resp),
-      .i_beat_last   (i_desc_beat_last),
-      .i_ch_enable   (o_ch_enable),
-      .i_ch_r        (o_ch_r),
-      .i_ch_start    (ch_start),
-      .i_uw_written  (uw_written),
-      .i_time        (o_time),
-      .o_dispatch    (dispatch),
-      .o_burst       (dispatch_burst),
-      .i_slot_free   (slot_free),
-      .i_abort_valid (abort_valid),
-      .i_abort_tag   (abort_tag),
-      .o_abort_hit   (fetch_abort_hit),
-      .o_rpt_valid   (rpt_valid[0]),
-      .o_rpt         (rpt[0]),
-      .i_rpt_ready   (rpt_ready[0])
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_enable       (enable),
+      .i_halted       (halted),
+      .i_flush        (flush),
+      .i_ring_restart (ring_restart),
+      .i_desc_base    (desc_base),
+      .i_ring_log2    (ring_log2),
+      .i_desc_tail    (desc_tail),
+      .i_rpt_tail     (rpt_tail),
+      .i_rpt_done     (rpt_done),
+      .i_rpt_done_half(rpt_done_tag[TAG_W-1]),
+      .o_desc_head    (desc_head),
+      .o_desc_read    (desc_read),
+      .o_busy         (fetch_busy),
+      .o_rd_valid     (o_desc_rd_valid),
+      .o_rd_addr      (o_desc_rd_addr),
+      .i_rd_ready     (i_desc_rd_ready),
+      .i_beat_valid   (i_desc_beat_valid),
+      .i_beat_data    (i_desc_beat_data),
+      .i_beat_err     (i_desc_beat_err),
+      .i_beat_parity  (i_desc_beat_parity),
+      .i_beat_resp    (i_desc_beat_resp),
+      .i_beat_last    (i_desc_beat_last),
+      .i_ch_enable    (o_ch_enable),
+      .i_ch_r         (o_ch_r),
+      .i_ch_start     (ch_start),
+      .i_uw_written   (uw_written),
+      .i_time         (o_time),
+      .o_dispatch     (dispatch),
+      .o_burst        (dispatch_burst),
+      .i_slot_free    (slot_free),
+      .i_abort_valid  (abort_valid),
+      .i_abort_tag    (abort_tag),
+      .o_abort_hit    (fetch_abort_hit),
+      .o_rpt_valid    (rpt_valid[0]),
+      .o_rpt          (rpt[0]),
+      .i_rpt_ready    (rpt_ready[0])
   );
 
   for (genvar c = 0; c < CHANNELS; c++) begin : g_chan
@@ -348,31 +348,64 @@ module wfec_dmd_ctrl
       o_desc_rd_valid
   ));
 
-  // one report per fetched descriptor: queued once, written once
-  localparam int unsigned TAGS = 1 << TAG_W;
+  // One report per fetched descriptor: queued once, written once. Descriptor numbers are too
+  // wide to index a table, so each burst from its fetch to its report's response holds one of
+  // a few records, found by its number.
+  localparam int unsigned RECORDS = 64;
+  localparam int unsigned REC_W = $clog2(RECORDS);
   localparam int unsigned EARLY_BOUND = (PREFETCH + 1) * (CHANNELS + 1);
 
   logic [TAG_W-1:0] fetch_tag, push_tag, write_tag, arrive_tag;
   logic push;
-  logic [TAGS-1:0] fetched_r, queued_r, arrived_r, dispatched_r, abort_wait_r, early_r;
-  logic [TAGS-1:0] writing_r;
-  logic [TAGS-1:0][7:0] early_age_r;
+  logic fetch_take;
+  logic arrive_take;
+  logic [RECORDS-1:0] fetched_r, queued_r, writing_r, arrived_r, dispatched_r, abort_wait_r;
+  logic [RECORDS-1:0] early_r;
+  logic [RECORDS-1:0][TAG_W-1:0] tag_r;
+  logic [RECORDS-1:0][7:0] early_age_r;
+  logic [RECORDS-1:0] live;
   logic [PREFETCH-1:0][TAG_W-1:0] arrive_order_r;
-  logic [TAGS-1:0][PTR_W-1:0] fetch_seq_r;
-  logic [PTR_W-1:0] fetch_count_r;
+  logic [TAG_W-1:0] fetch_count_r;
   logic [$clog2(PREFETCH+1)-1:0] arrive_count_r;
   logic arrive_fails;
   logic [CHANNELS-1:0][1:0][TAG_W-1:0] ran_r;
   logic [CHANNELS-1:0][1:0] ran_count_r;
 
+  // record of a burst by its number, RECORDS when none holds it
+  logic [REC_W:0] free_rec, fetch_rec, arrive_rec, abort_rec, dispatch_rec, push_rec, write_rec;
+  logic [REC_W:0] done_rec, early_rpt_rec;
+
+  function automatic logic [REC_W:0] record_of(input logic [RECORDS-1:0] held,
+                                               input logic [RECORDS-1:0][TAG_W-1:0] tags,
+                                               input logic [TAG_W-1:0] tag);
+    record_of = (REC_W + 1)'(RECORDS);
+    for (int r = RECORDS - 1; r >= 0; r--) begin
+      if (held[r] && tags[r] == tag) record_of = (REC_W + 1)'(r);
+    end
+  endfunction
+
+  assign live = fetched_r | writing_r;
   assign fetch_tag = u_fetch.rd_tag_r;
+  assign fetch_take = o_desc_rd_valid && i_desc_rd_ready && !halted;
   assign push = rpt_ready != '0;
-  assign write_tag = TAG_W'(o_rpt_wr_data[0][7:0]);
+  assign write_tag = o_rpt_wr_data[3][16+:TAG_W];
   assign arrive_tag = arrive_order_r[0];
+  assign arrive_take = i_desc_beat_valid && i_desc_beat_last && u_fetch.discard_r == '0 &&
+                       arrive_count_r != '0;
 
   always_comb begin
     push_tag = '0;
     for (int s = 0; s <= CHANNELS; s++) if (rpt_ready[s]) push_tag = rpt[s].tag;
+    free_rec = (REC_W + 1)'(RECORDS);
+    for (int r = RECORDS - 1; r >= 0; r--) if (!live[r]) free_rec = (REC_W + 1)'(r);
+    fetch_rec = record_of(live, tag_r, fetch_tag);
+    arrive_rec = record_of(fetched_r, tag_r, arrive_tag);
+    abort_rec = record_of(fetched_r, tag_r, abort_tag);
+    dispatch_rec = record_of(fetched_r, tag_r, dispatch_burst.tag);
+    push_rec = record_of(fetched_r, tag_r, push_tag);
+    write_rec = record_of(fetched_r, tag_r, write_tag);
+    done_rec = record_of(writing_r, tag_r, rpt_done_tag);
+    early_rpt_rec = record_of(fetched_r, tag_r, rpt[0].tag);
   end
 
   // the read's own result and the descriptor checks as the fetch unit stores them
@@ -397,42 +430,50 @@ module wfec_dmd_ctrl
       logic [$clog2(PREFETCH+1)-1:0] count;
       count = arrive_count_r;
       // a cycle in which the report queue turns a waiting report away is not counted
-      for (int t = 0; t < TAGS; t++) begin
-        if (early_r[t] && !(rpt_valid != '0 && rpt_ready == '0)) begin
-          early_age_r[t] <= early_age_r[t] + 8'd1;
+      for (int r = 0; r < RECORDS; r++) begin
+        if (early_r[r] && !(rpt_valid != '0 && rpt_ready == '0)) begin
+          early_age_r[r] <= early_age_r[r] + 8'd1;
         end
       end
-      if (i_desc_beat_valid && i_desc_beat_last && u_fetch.discard_r == '0 && count != '0) begin
-        arrived_r[arrive_tag] <= 1'b1;
-        if ((arrive_fails || abort_wait_r[arrive_tag] || (abort_valid && abort_tag == arrive_tag))
-            && !early_r[arrive_tag]) begin
-          early_r[arrive_tag] <= 1'b1;
-          early_age_r[arrive_tag] <= '0;
+      if (arrive_take) begin
+        if (arrive_rec < (REC_W + 1)'(RECORDS)) begin
+          arrived_r[REC_W'(arrive_rec)] <= 1'b1;
+          if ((arrive_fails || abort_wait_r[REC_W'(arrive_rec)] ||
+               (abort_valid && abort_tag == arrive_tag)) && !early_r[REC_W'(arrive_rec)]) begin
+            early_r[REC_W'(arrive_rec)] <= 1'b1;
+            early_age_r[REC_W'(arrive_rec)] <= '0;
+          end
         end
         for (int k = 0; k < PREFETCH - 1; k++) arrive_order_r[k] <= arrive_order_r[k+1];
         count = count - 1'b1;
       end
-      if (o_desc_rd_valid && i_desc_rd_ready && !halted) begin
-        fetched_r[fetch_tag] <= 1'b1;
-        arrived_r[fetch_tag] <= 1'b0;
-        dispatched_r[fetch_tag] <= 1'b0;
-        abort_wait_r[fetch_tag] <= 1'b0;
+      if (fetch_take && free_rec < (REC_W + 1)'(RECORDS)) begin
+        fetched_r[REC_W'(free_rec)] <= 1'b1;
+        tag_r[REC_W'(free_rec)] <= fetch_tag;
+        queued_r[REC_W'(free_rec)] <= 1'b0;
+        arrived_r[REC_W'(free_rec)] <= 1'b0;
+        dispatched_r[REC_W'(free_rec)] <= 1'b0;
+        abort_wait_r[REC_W'(free_rec)] <= 1'b0;
+        early_r[REC_W'(free_rec)] <= 1'b0;
+      end
+      if (fetch_take) begin
         arrive_order_r[count] <= fetch_tag;
-        fetch_seq_r[fetch_tag] <= fetch_count_r;
-        fetch_count_r <= fetch_count_r + 1'b1;
+        fetch_count_r <= fetch_tag + TAG_W'(1);
         count = count + 1'b1;
       end
       arrive_count_r <= count;
-      if (dispatch != '0) dispatched_r[dispatch_burst.tag] <= 1'b1;
+      if (dispatch != '0 && dispatch_rec < (REC_W + 1)'(RECORDS)) begin
+        dispatched_r[REC_W'(dispatch_rec)] <= 1'b1;
+      end
 
       // an abort before dispatch is timed from the write, or from the last beat if later
-      if (abort_valid && fetched_r[abort_tag] && !queued_r[abort_tag] &&
-          !dispatched_r[abort_tag] && !early_r[abort_tag]) begin
-        if (arrived_r[abort_tag]) begin
-          early_r[abort_tag] <= 1'b1;
-          early_age_r[abort_tag] <= '0;
+      if (abort_valid && abort_rec < (REC_W + 1)'(RECORDS) && !queued_r[REC_W'(abort_rec)] &&
+          !dispatched_r[REC_W'(abort_rec)] && !early_r[REC_W'(abort_rec)]) begin
+        if (arrived_r[REC_W'(abort_rec)]) begin
+          early_r[REC_W'(abort_rec)] <= 1'b1;
+          early_age_r[REC_W'(abort_rec)] <= '0;
         end else begin
-          abort_wait_r[abort_tag] <= 1'b1;
+          abort_wait_r[REC_W'(abort_rec)] <= 1'b1;
         end
       end
 
@@ -451,28 +492,32 @@ module wfec_dmd_ctrl
         ran_count_r[c] <= ran;
       end
 
-      if (push) begin
-        queued_r[push_tag] <= 1'b1;
-        early_r[push_tag]  <= 1'b0;
+      if (push && push_rec < (REC_W + 1)'(RECORDS)) begin
+        queued_r[REC_W'(push_rec)] <= 1'b1;
+        early_r[REC_W'(push_rec)]  <= 1'b0;
       end
-      if (o_rpt_wr_valid && i_rpt_wr_ready) begin
-        fetched_r[write_tag] <= 1'b0;
-        queued_r[write_tag]  <= 1'b0;
-        writing_r[write_tag] <= 1'b1;
+      if (o_rpt_wr_valid && i_rpt_wr_ready && write_rec < (REC_W + 1)'(RECORDS)) begin
+        fetched_r[REC_W'(write_rec)] <= 1'b0;
+        queued_r[REC_W'(write_rec)]  <= 1'b0;
+        writing_r[REC_W'(write_rec)] <= 1'b1;
       end
       if (i_rpt_resp_valid) writing_r <= '0;
     end
   end
 
-  // a ring slot is not read again while the burst read from it has no report written
+  // no two bursts in flight share a descriptor number, and a record is free for each
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_desc_rd_valid && i_desc_rd_ready && !halted |->
-                   !fetched_r[fetch_tag] && !writing_r[fetch_tag]);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rpt_done |-> writing_r[rpt_done_tag]);
+                   fetch_take |-> fetch_rec == (REC_W + 1)'(RECORDS) &&
+                   free_rec != (REC_W + 1)'(RECORDS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   push |-> fetched_r[push_tag] && !queued_r[push_tag]);
+                   rpt_done |-> done_rec != (REC_W + 1)'(RECORDS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rpt_wr_valid && i_rpt_wr_ready |-> queued_r[write_tag]);
+                   push |-> push_rec != (REC_W + 1)'(RECORDS) && !queued_r[REC_W'(push_rec)]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rpt_wr_valid && i_rpt_wr_ready |->
+                   write_rec != (REC_W + 1)'(RECORDS) && queued_r[REC_W'(write_rec)]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   arrive_take |-> arrive_rec != (REC_W + 1)'(RECORDS));
 
   // a burst that ran reports after every older burst that ran on its channel, a descriptor that
   // never becomes active is queued within the bound, and an abort stops a running burst at once
@@ -483,17 +528,16 @@ module wfec_dmd_ctrl
                      abort_valid && o_active_valid[c] && o_active[c].tag == abort_tag && !flush
                      |=> o_stop[c]);
   end
-  // dispatches keep ring order: no older descriptor waits, other than in the report register
-  for (genvar t = 0; t < TAGS; t++) begin : g_dispatch
+  // dispatches keep fetch order: no older descriptor waits, other than in the report register
+  for (genvar r = 0; r < RECORDS; r++) begin : g_dispatch
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     dispatch != '0 && fetched_r[t] && !queued_r[t] && !dispatched_r[t] &&
-                     TAG_W'(t) != dispatch_burst.tag && !(rpt_valid[0] && rpt[0].tag == TAG_W'(t))
-                     |-> PTR_W'(fetch_count_r - fetch_seq_r[t]) <
-                     PTR_W'(fetch_count_r - fetch_seq_r[dispatch_burst.tag]));
-  end
-  for (genvar t = 0; t < TAGS; t++) begin : g_early
+                     dispatch != '0 && fetched_r[r] && !queued_r[r] && !dispatched_r[r] &&
+                     tag_r[r] != dispatch_burst.tag &&
+                     !(rpt_valid[0] && early_rpt_rec == (REC_W + 1)'(r))
+                     |-> TAG_W'(fetch_count_r - tag_r[r]) <
+                     TAG_W'(fetch_count_r - dispatch_burst.tag));
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     early_r[t] |-> 32'(early_age_r[t]) < EARLY_BOUND);
+                     early_r[r] |-> 32'(early_age_r[r]) < EARLY_BOUND);
   end
 `endif
 

@@ -14,7 +14,7 @@ module wfec_dmd_ctrl_fetch
     input  logic [ PTR_W-1:0] i_desc_tail,
     input  logic [ PTR_W-1:0] i_rpt_tail,
     input  logic              i_rpt_done,
-    input  logic [ TAG_W-1:0] i_rpt_done_tag,
+    input  logic              i_rpt_done_half,
     output logic [ PTR_W-1:0] o_desc_head,
     output logic [ PTR_W-1:0] o_desc_read,
     output logic              o_busy,
@@ -57,7 +57,6 @@ module wfec_dmd_ctrl_fetch
   localparam int unsigned QCW = $clog2(PREFETCH + 1);
   localparam int unsigned BEAT_W = $clog2(DESC_BYTES / AXI_SW);
   localparam int unsigned DESC_LSB = $clog2(DESC_BYTES);
-  localparam int unsigned RING = 1 << RING_MAX_LOG2;
 
   typedef enum logic [2:0] {
     HEAD_IDLE,
@@ -87,9 +86,9 @@ module wfec_dmd_ctrl_fetch
   logic [QCW-1:0] discard_r, discard_nxt;
   logic [QCW-1:0] reads_r, reads_nxt;
   logic [PTR_W-1:0] desc_head_r, desc_head_nxt;
-  logic [PTR_W-1:0] read_ptr_r, read_ptr_nxt;
+  logic [TAG_W-1:0] read_seq_r, read_seq_nxt;
   logic [TAG_W-1:0] rd_tag_r, rd_tag_nxt;
-  logic [RING-1:0] slot_busy_r, slot_busy_nxt;
+  logic [1:0][PTR_W-1:0] half_flight_r, half_flight_nxt;
   logic rd_valid_r, rd_valid_nxt;
   logic [AXI_AW-1:0] rd_addr_r, rd_addr_nxt;
   head_state_e head_state_r, head_state_nxt;
@@ -102,7 +101,10 @@ module wfec_dmd_ctrl_fetch
   logic [PTR_W-1:0] index_mask;
   logic [PTR_W-1:0] in_flight;
   logic [PTR_W:0] ring_entries;
-  logic [TAG_W-1:0] read_index;
+  logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W-1:0] read_index;
+  logic half_start;
+  logic half_busy;
   logic fetch_go;
   logic rd_take;
   logic beat_keep;
@@ -146,15 +148,17 @@ module wfec_dmd_ctrl_fetch
   assign ptr_mask = PTR_W'((1 << (32'(i_ring_log2) + 1)) - 1);
   assign index_mask = ptr_mask >> 1;
   assign ring_entries = (PTR_W + 1)'(1) << i_ring_log2;
-  assign in_flight = (read_ptr_r - i_rpt_tail) & ptr_mask;
-  assign read_index = TAG_W'(read_ptr_r & index_mask);
+  assign read_ptr = PTR_W'(read_seq_r) & ptr_mask;
+  assign in_flight = (read_ptr - i_rpt_tail) & ptr_mask;
+  assign read_index = read_ptr & index_mask;
 
-  // Reports come in completion order, so RPT_TAIL can pass a younger burst while an older one
-  // still runs. A slot whose burst has no report written yet is not read again, to keep ring
-  // indices unique among the bursts in flight.
+  // Descriptor numbers stay unique among the bursts in flight: the first number of each half of
+  // the number space waits until no burst of that half from the previous lap is in flight.
+  assign half_start = read_seq_r[TAG_W-2:0] == '0;
+  assign half_busy = half_flight_r[read_seq_r[TAG_W-1]] != '0;
   assign fetch_go = i_enable && !i_halted && !i_flush && !rd_valid_r &&
-                    read_ptr_r != i_desc_tail && 32'(count_r) < PREFETCH &&
-                    (PTR_W + 1)'(in_flight) < ring_entries && !slot_busy_r[read_index];
+                    read_ptr != i_desc_tail && 32'(count_r) < PREFETCH &&
+                    (PTR_W + 1)'(in_flight) < ring_entries && !(half_start && half_busy);
   assign rd_take = rd_valid_r && i_rd_ready;
   assign beat_keep = i_beat_valid && discard_r == '0;
 
@@ -281,9 +285,9 @@ module wfec_dmd_ctrl_fetch
     discard_nxt = discard_r;
     reads_nxt = reads_r;
     desc_head_nxt = desc_head_r;
-    read_ptr_nxt = read_ptr_r;
+    read_seq_nxt = read_seq_r;
     rd_tag_nxt = rd_tag_r;
-    slot_busy_nxt = slot_busy_r;
+    half_flight_nxt = half_flight_r;
     rd_valid_nxt = rd_valid_r;
     rd_addr_nxt = rd_addr_r;
     head_state_nxt = head_state_r;
@@ -297,15 +301,20 @@ module wfec_dmd_ctrl_fetch
     head_pop = 1'b0;
     abort_slot = '0;
 
-    // ring slots in flight
-    if (i_rpt_done) slot_busy_nxt[i_rpt_done_tag] = 1'b0;
+    // bursts in flight in each half of the number space
+    if (fetch_go) begin
+      half_flight_nxt[read_seq_r[TAG_W-1]] = half_flight_nxt[read_seq_r[TAG_W-1]] + PTR_W'(1);
+    end
+    if (i_rpt_done) begin
+      half_flight_nxt[i_rpt_done_half] = half_flight_nxt[i_rpt_done_half] - PTR_W'(1);
+    end
 
     // read request, the entry is reserved when the DMA takes it
     if (fetch_go) begin
       rd_valid_nxt = 1'b1;
       rd_addr_nxt  = i_desc_base + (AXI_AW'(read_index) << DESC_LSB);
-      rd_tag_nxt   = read_index;
-      read_ptr_nxt = (read_ptr_r + PTR_W'(1)) & ptr_mask;
+      rd_tag_nxt   = read_seq_r;
+      read_seq_nxt = read_seq_r + TAG_W'(1);
     end
     if (rd_take) begin
       rd_valid_nxt = 1'b0;
@@ -313,7 +322,6 @@ module wfec_dmd_ctrl_fetch
       if (i_halted) begin
         discard_nxt = discard_nxt + QCW'(1);
       end else begin
-        slot_busy_nxt[rd_tag_r] = 1'b1;
         entry_nxt[tail_ptr_r] = '0;
         entry_nxt[tail_ptr_r].tag = rd_tag_r;
         tail_ptr_nxt = bump(tail_ptr_r);
@@ -467,12 +475,11 @@ module wfec_dmd_ctrl_fetch
       discard_nxt = reads_nxt;
       head_state_nxt = HEAD_IDLE;
       rpt_valid_nxt = 1'b0;
-      slot_busy_nxt = '0;
     end
     if (i_ring_restart) begin
       desc_head_nxt = '0;
-      read_ptr_nxt  = '0;
-      slot_busy_nxt = '0;
+      read_seq_nxt = '0;
+      half_flight_nxt = '0;
     end
   end
 
@@ -487,9 +494,9 @@ module wfec_dmd_ctrl_fetch
       discard_r <= '0;
       reads_r <= '0;
       desc_head_r <= '0;
-      read_ptr_r <= '0;
+      read_seq_r <= '0;
       rd_tag_r <= '0;
-      slot_busy_r <= '0;
+      half_flight_r <= '0;
       rd_valid_r <= 1'b0;
       rd_addr_r <= '0;
       head_state_r <= HEAD_IDLE;
@@ -507,9 +514,9 @@ module wfec_dmd_ctrl_fetch
       discard_r <= discard_nxt;
       reads_r <= reads_nxt;
       desc_head_r <= desc_head_nxt;
-      read_ptr_r <= read_ptr_nxt;
+      read_seq_r <= read_seq_nxt;
       rd_tag_r <= rd_tag_nxt;
-      slot_busy_r <= slot_busy_nxt;
+      half_flight_r <= half_flight_nxt;
       rd_valid_r <= rd_valid_nxt;
       rd_addr_r <= rd_addr_nxt;
       head_state_r <= head_state_nxt;
@@ -530,7 +537,7 @@ module wfec_dmd_ctrl_fetch
 
   // the reads decided, including one decided in this cycle, which a DESC_TAIL write must keep
   assign o_desc_head = desc_head_r;
-  assign o_desc_read = (read_ptr_r + PTR_W'(fetch_go)) & ptr_mask;
+  assign o_desc_read = (read_ptr + PTR_W'(fetch_go)) & ptr_mask;
   assign o_busy = rd_valid_r || reads_r != '0 || count_r != '0 || rpt_valid_r || conv_busy;
   assign o_rd_valid = rd_valid_r;
   assign o_rd_addr = rd_addr_r;
@@ -551,7 +558,9 @@ module wfec_dmd_ctrl_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_dispatch));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> reads_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ((read_ptr_r - desc_head_r) & ptr_mask) ==
+                   i_rpt_done && !i_ring_restart |-> half_flight_r[i_rpt_done_half] != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ((read_ptr - desc_head_r) & ptr_mask) ==
                    PTR_W'(reads_r) + PTR_W'(rd_valid_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_dispatch != '0 |-> (o_dispatch & i_slot_free) == o_dispatch);

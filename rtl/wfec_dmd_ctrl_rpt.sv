@@ -176,7 +176,7 @@ module wfec_dmd_ctrl_rpt
 
   always_comb begin
     words = '0;
-    words[0][7:0] = head_rpt.tag;
+    words[0][7:0] = 8'(PTR_W'(head_rpt.tag) & index_mask);
     words[0][10:8] = head_rpt.ch;
     words[0][15:12] = head_rpt.status;
     words[0][23:16] = head_rpt.detail;
@@ -187,6 +187,7 @@ module wfec_dmd_ctrl_rpt
     words[4] = {head_rpt.amp, head_rpt.phase};
     words[5] = {head_rpt.rate, head_rpt.esn0};
     words[6][LLR_BYTES_W-1:0] = head_rpt.llr_bytes;
+    words[6][16+:TAG_W] = head_rpt.tag;
     words[7][GAIN_W-1:0] = head_rpt.gain;
   end
 

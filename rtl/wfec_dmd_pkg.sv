@@ -8,6 +8,9 @@
 `ifndef WFEC_DMD_RING_LOG2
 `define WFEC_DMD_RING_LOG2 8
 `endif
+`ifndef WFEC_DMD_SEQ_W
+`define WFEC_DMD_SEQ_W 16
+`endif
 
 package wfec_dmd_pkg;
 
@@ -80,7 +83,8 @@ package wfec_dmd_pkg;
   // rings
   parameter int unsigned RING_MAX_LOG2 = `WFEC_DMD_RING_LOG2;
   parameter int unsigned PTR_W = RING_MAX_LOG2 + 1;
-  parameter int unsigned TAG_W = RING_MAX_LOG2;
+  // a burst's tag is its descriptor number, whose low bits are the ring index
+  parameter int unsigned TAG_W = `WFEC_DMD_SEQ_W;
   parameter int unsigned DESC_BYTES = 32;
   parameter int unsigned RPT_BYTES = 32;
   parameter int unsigned PREFETCH = 4;

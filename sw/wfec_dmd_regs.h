@@ -17,7 +17,7 @@
 #define WFEC_DMD_IRQ_STATUS     0x030u
 #define WFEC_DMD_IRQ_ENABLE     0x034u
 #define WFEC_DMD_WDOG_LIMIT     0x038u
-#define WFEC_DMD_ABORT          0x03Cu
+#define WFEC_DMD_ABORT          0x03Cu  /* descriptor number, as in a report's seq */
 #define WFEC_DMD_ERR_INJECT     0x040u
 #define WFEC_DMD_FATAL_INFO     0x044u
 #define WFEC_DMD_FATAL_ADDR     0x048u
@@ -125,6 +125,7 @@ typedef struct {
 #define WFEC_DMD_RPT_ESN0(w5)         ((w5) & 0xFFFFu)
 #define WFEC_DMD_RPT_RATE(w5)         ((int16_t)((w5) >> 16))
 #define WFEC_DMD_RPT_LLR_BYTES(w6)    ((w6) & 0x7FFFu)
+#define WFEC_DMD_RPT_SEQ(w6)          ((w6) >> 16)
 #define WFEC_DMD_RPT_GAIN(w7)         ((w7) & 0xFFFFu)
 
 #endif

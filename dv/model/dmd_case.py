@@ -428,7 +428,8 @@ def _predict(case, b):
     uw_len, n, pl, pp = _burst_layout(b)
     words = _descriptor_words(case, b)
     ring_time = number(b.get('ring_at', 0))
-    zero = report.Report(index=b['pointer'] % case.ring_size, channel=b['ch'])
+    zero = report.Report(index=b['pointer'] % case.ring_size, channel=b['ch'],
+                         seq=b['pointer'] % report.SEQ_MOD)
     expect = {'name': b['name'], 'pointer': b['pointer'], 'channel': b['ch'],
               'ring_at': ring_time, 'data_end': b['data_end'], 'any': [], 'llr': None,
               'halted': bool(b.get('halted')), 'r': c['r'], 'last_sample': b['last_sample']}
@@ -921,7 +922,7 @@ def _event_commands(case, script, event, enable):
         b = case.by_name[event['burst']]
         if event.get('state') == 'writing':
             script.add('wait_write_end', b['last_write'], WRITE_WAIT)
-        script.write(regs.ABORT, b['pointer'] % case.ring_size)
+        script.write(regs.ABORT, b['pointer'] % report.SEQ_MOD)
 
         # a hit leaves the abort-miss bit clear for the next read
         script.add('read', regs.IRQ_STATUS, 0, 4)
@@ -1059,14 +1060,15 @@ def compare(expected, out_dir):
                 problems.append(f'report {pointer}: unassigned bits set {extra}')
             reports.append((pointer, report.unpack(words)))
 
-    # every descriptor exactly one report, matched by index to the oldest open descriptor
+    # every descriptor exactly one report, matched by its descriptor number
     open_bursts = sorted(expected['bursts'], key=lambda e: e['pointer'])
     matched = {}
     for pointer, got in reports:
-        candidates = [e for e in open_bursts if e['pointer'] % size == got.index
+        candidates = [e for e in open_bursts if e['pointer'] % report.SEQ_MOD == got.seq
                       and e['name'] not in matched and not e['halted']]
         if not candidates:
-            problems.append(f'report {pointer}: index {got.index} matches no open descriptor')
+            problems.append(f'report {pointer}: descriptor number {got.seq} matches no open '
+                            'descriptor')
             continue
         matched[candidates[0]['name']] = (pointer, got)
     for e in expected['bursts']:

@@ -25,7 +25,7 @@ module wfec_dmd_ctrl_chan_fv
     input logic             i_rpt_ready
 );
 
-  localparam int unsigned RING = 1 << RING_MAX_LOG2;
+  localparam int unsigned TAGS = 1 << TAG_W;
   localparam int unsigned AGE_W = 8;
 
   logic rst_n = 1'b0;
@@ -89,7 +89,7 @@ module wfec_dmd_ctrl_chan_fv
   always_ff @(posedge i_clk) rst_n <= 1'b1;
 
   // the dispatch gives a free slot a burst whose index is not in flight
-  logic [RING-1:0] live_r;
+  logic [TAGS-1:0] live_r;
 
   always_comb begin
     if (i_dispatch) assume (slot_free && !live_r[i_tag]);
@@ -158,11 +158,11 @@ module wfec_dmd_ctrl_chan_fv
   logic report;
   logic [1:0][TAG_W-1:0] ran_r;
   logic [1:0] ran_count_r;
-  logic [RING-1:0] pending_abort_r;
-  logic [RING-1:0][AGE_W-1:0] pending_age_r;
+  logic [TAGS-1:0] pending_abort_r;
+  logic [TAGS-1:0][AGE_W-1:0] pending_age_r;
 
   logic abort_run_r, abort_armed_r, withdrawn_r;
-  logic [RING-1:0] armed_tag_r, withdrawn_tag_r;
+  logic [TAGS-1:0] armed_tag_r, withdrawn_tag_r;
 
   assign report = rpt_valid && i_rpt_ready;
 
@@ -197,7 +197,7 @@ module wfec_dmd_ctrl_chan_fv
       end
       ran_count_r <= count;
 
-      for (int t = 0; t < RING; t++) begin
+      for (int t = 0; t < TAGS; t++) begin
         if (pending_abort_r[t]) pending_age_r[t] <= pending_age_r[t] + AGE_W'(1);
       end
       if (i_abort_valid && arm && pending.tag == i_abort_tag && !i_armed && !i_late) begin
@@ -234,7 +234,7 @@ module wfec_dmd_ctrl_chan_fv
       if (i_armed && withdrawn_r) assert (stop);
       if (report && withdrawn_tag_r[rpt.tag]) assert (rpt.status == ST_ABORT && rpt.detail == 8'd1);
       if (run_r && !stop) assert (active_valid && active.tag == run_tag_r);
-      for (int t = 0; t < RING; t++) begin
+      for (int t = 0; t < TAGS; t++) begin
         if (pending_abort_r[t]) assert (pending_age_r[t] < AGE_W'(2 * LATENCY + 2));
       end
     end
@@ -244,7 +244,7 @@ module wfec_dmd_ctrl_chan_fv
   // of a burst is taken or answered after its report
   logic [3:0][TAG_W-1:0] req_tag_r;
   logic [2:0] req_count_r;
-  logic [RING-1:0] reported_r;
+  logic [TAGS-1:0] reported_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin

@@ -31,6 +31,7 @@ module wfec_dmd_ctrl_fetch_fv
 );
 
   localparam int unsigned RING = 1 << RING_MAX_LOG2;
+  localparam int unsigned TAGS = 1 << TAG_W;
   localparam int unsigned DESC_BEATS = DESC_BYTES / AXI_SW;
   localparam int unsigned AGE_W = 8;
   localparam int unsigned DESC_LSB = $clog2(DESC_BYTES);
@@ -47,44 +48,44 @@ module wfec_dmd_ctrl_fetch_fv
   logic [PTR_W-1:0] rpt_tail_r;
 
   wfec_dmd_ctrl_fetch u_fetch (
-      .i_clk         (i_clk),
-      .i_rst_n       (rst_n),
-      .i_enable      (i_enable),
-      .i_halted      (1'b0),
-      .i_flush       (1'b0),
-      .i_ring_restart(1'b0),
-      .i_desc_base   ('0),
-      .i_ring_log2   (4'(RING_MAX_LOG2)),
-      .i_desc_tail   (i_desc_tail),
-      .i_rpt_tail    (rpt_tail_r),
-      .i_rpt_done    (i_rpt_step),
-      .i_rpt_done_tag(i_rpt_step_tag),
-      .o_desc_head   (desc_head),
-      .o_desc_read   (desc_read),
-      .o_busy        (busy),
-      .o_rd_valid    (rd_valid),
-      .o_rd_addr     (rd_addr),
-      .i_rd_ready    (i_rd_ready),
-      .i_beat_valid  (i_beat_valid),
-      .i_beat_data   (i_beat_data),
-      .i_beat_err    (i_beat_err),
-      .i_beat_parity (i_beat_parity),
-      .i_beat_resp   (i_beat_resp),
-      .i_beat_last   (beat_last),
-      .i_ch_enable   (i_ch_enable),
-      .i_ch_r        ('0),
-      .i_ch_start    ('0),
-      .i_uw_written  (i_uw_written),
-      .i_time        ('0),
-      .o_dispatch    (dispatch),
-      .o_burst       (burst),
-      .i_slot_free   (i_slot_free),
-      .i_abort_valid (i_abort_valid),
-      .i_abort_tag   (i_abort_tag),
-      .o_abort_hit   (abort_hit),
-      .o_rpt_valid   (rpt_valid),
-      .o_rpt         (rpt),
-      .i_rpt_ready   (i_rpt_ready)
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_enable       (i_enable),
+      .i_halted       (1'b0),
+      .i_flush        (1'b0),
+      .i_ring_restart (1'b0),
+      .i_desc_base    ('0),
+      .i_ring_log2    (4'(RING_MAX_LOG2)),
+      .i_desc_tail    (i_desc_tail),
+      .i_rpt_tail     (rpt_tail_r),
+      .i_rpt_done     (i_rpt_step),
+      .i_rpt_done_half(i_rpt_step_tag[TAG_W-1]),
+      .o_desc_head    (desc_head),
+      .o_desc_read    (desc_read),
+      .o_busy         (busy),
+      .o_rd_valid     (rd_valid),
+      .o_rd_addr      (rd_addr),
+      .i_rd_ready     (i_rd_ready),
+      .i_beat_valid   (i_beat_valid),
+      .i_beat_data    (i_beat_data),
+      .i_beat_err     (i_beat_err),
+      .i_beat_parity  (i_beat_parity),
+      .i_beat_resp    (i_beat_resp),
+      .i_beat_last    (beat_last),
+      .i_ch_enable    (i_ch_enable),
+      .i_ch_r         ('0),
+      .i_ch_start     ('0),
+      .i_uw_written   (i_uw_written),
+      .i_time         ('0),
+      .o_dispatch     (dispatch),
+      .o_burst        (burst),
+      .i_slot_free    (i_slot_free),
+      .i_abort_valid  (i_abort_valid),
+      .i_abort_tag    (i_abort_tag),
+      .o_abort_hit    (abort_hit),
+      .o_rpt_valid    (rpt_valid),
+      .o_rpt          (rpt),
+      .i_rpt_ready    (i_rpt_ready)
   );
 
   always_ff @(posedge i_clk) rst_n <= 1'b1;
@@ -194,17 +195,35 @@ module wfec_dmd_ctrl_fetch_fv
   end
 
   // each fetched descriptor leaves once, by a report of its own or by a dispatch
-  logic [PTR_W-1:0] fetch_ptr_r, arrive_ptr_r, done_r;
+  logic [TAG_W-1:0] fetch_seq_r, arrive_seq_r;
+  logic [PTR_W-1:0] fetch_ptr, done_r;
   logic [TAG_W-1:0] fetch_tag, arrive_tag, report_tag, dispatch_tag;
   logic [RING-1:0] fetched_r, arrived_r, abort_wait_r, early_r;
-  logic [RING-1:0] left_r, flight_r;
-  logic [RING-1:0][PTR_W-1:0] order_r;
+  logic [RING-1:0][TAG_W-1:0] queue_tag_r;
   logic [RING-1:0][ CH_W-1:0] channel_r;
   logic [RING-1:0][AGE_W-1:0] early_age_r;
+  logic [TAGS-1:0] left_r, flight_r;
   logic report, dispatched;
+  logic [RING_MAX_LOG2-1:0] fetch_slot, arrive_slot, report_slot, dispatch_slot, abort_slot;
 
-  assign fetch_tag = TAG_W'(fetch_ptr_r);
-  assign arrive_tag = TAG_W'(arrive_ptr_r);
+  // The descriptors between a read and their report or dispatch lie within the PREFETCH entries
+  // of the dispatch queue, which are consecutive numbers, so their ring slots differ and each
+  // slot keeps the number of its descriptor.
+  function automatic logic queued(input logic [RING-1:0] held,
+                                  input logic [RING-1:0][TAG_W-1:0] tags,
+                                  input logic [TAG_W-1:0] tag);
+    return held[RING_MAX_LOG2'(tag)] && tags[RING_MAX_LOG2'(tag)] == tag;
+  endfunction
+
+  // descriptor numbers count the reads, and their low bits are the ring pointer
+  assign fetch_tag = fetch_seq_r;
+  assign fetch_ptr = PTR_W'(fetch_seq_r);
+  assign arrive_tag = arrive_seq_r;
+  assign fetch_slot = RING_MAX_LOG2'(fetch_tag);
+  assign arrive_slot = RING_MAX_LOG2'(arrive_tag);
+  assign report_slot = RING_MAX_LOG2'(report_tag);
+  assign dispatch_slot = RING_MAX_LOG2'(dispatch_tag);
+  assign abort_slot = RING_MAX_LOG2'(i_abort_tag);
   assign report = rpt_valid && i_rpt_ready;
   assign report_tag = rpt.tag;
   assign dispatched = dispatch != '0;
@@ -212,7 +231,7 @@ module wfec_dmd_ctrl_fetch_fv
 
   // and refuse a tail that withdraws a descriptor whose read has been decided
   always_comb begin
-    assume (PTR_W'(i_desc_tail - desc_head) >= PTR_W'(fetch_ptr_r + PTR_W'(rd_valid) - desc_head));
+    assume (PTR_W'(i_desc_tail - desc_head) >= PTR_W'(fetch_ptr + PTR_W'(rd_valid) - desc_head));
   end
 
   // RPT_TAIL moves over descriptors that have left, once each and in any order, because reports
@@ -223,8 +242,8 @@ module wfec_dmd_ctrl_fetch_fv
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      fetch_ptr_r <= '0;
-      arrive_ptr_r <= '0;
+      fetch_seq_r <= '0;
+      arrive_seq_r <= '0;
       done_r <= '0;
       rpt_tail_r <= '0;
       fetched_r <= '0;
@@ -245,43 +264,45 @@ module wfec_dmd_ctrl_fetch_fv
         flight_r[i_rpt_step_tag] <= 1'b0;
       end
       if (rd_issue) begin
-        fetch_ptr_r <= fetch_ptr_r + PTR_W'(1);
-        fetched_r[fetch_tag] <= 1'b1;
+        fetch_seq_r <= fetch_seq_r + TAG_W'(1);
+        fetched_r[fetch_slot] <= 1'b1;
+        queue_tag_r[fetch_slot] <= fetch_tag;
         flight_r[fetch_tag] <= 1'b1;
-        arrived_r[fetch_tag] <= 1'b0;
-        abort_wait_r[fetch_tag] <= 1'b0;
-        order_r[fetch_tag] <= fetch_ptr_r;
+        arrived_r[fetch_slot] <= 1'b0;
+        abort_wait_r[fetch_slot] <= 1'b0;
       end
       if (beat_last) begin
-        arrive_ptr_r <= arrive_ptr_r + PTR_W'(1);
-        arrived_r[arrive_tag] <= 1'b1;
-        channel_r[arrive_tag] <= word0[CH_W-1:0];
-        if (fetched_r[arrive_tag] && !early_r[arrive_tag] &&
-            (bad_read || fails || abort_wait_r[arrive_tag] ||
-             (i_abort_valid && i_abort_tag == arrive_tag))) begin
-          early_r[arrive_tag] <= 1'b1;
-          early_age_r[arrive_tag] <= '0;
+        arrive_seq_r <= arrive_seq_r + TAG_W'(1);
+        arrived_r[arrive_slot] <= 1'b1;
+        channel_r[arrive_slot] <= word0[CH_W-1:0];
+        if (queued(
+                fetched_r, queue_tag_r, arrive_tag
+            ) && !early_r[arrive_slot] && (bad_read || fails || abort_wait_r[arrive_slot] ||
+                                           (i_abort_valid && i_abort_tag == arrive_tag))) begin
+          early_r[arrive_slot] <= 1'b1;
+          early_age_r[arrive_slot] <= '0;
         end
       end
 
       // an abort before dispatch is timed from the write, or from the last beat if that is later
-      if (i_abort_valid && fetched_r[i_abort_tag] && !early_r[i_abort_tag] &&
-          !(dispatched && dispatch_tag == i_abort_tag)) begin
-        if (arrived_r[i_abort_tag]) begin
-          early_r[i_abort_tag] <= 1'b1;
-          early_age_r[i_abort_tag] <= '0;
+      if (i_abort_valid && queued(
+              fetched_r, queue_tag_r, i_abort_tag
+          ) && !early_r[abort_slot] && !(dispatched && dispatch_tag == i_abort_tag)) begin
+        if (arrived_r[abort_slot]) begin
+          early_r[abort_slot] <= 1'b1;
+          early_age_r[abort_slot] <= '0;
         end else begin
-          abort_wait_r[i_abort_tag] <= 1'b1;
+          abort_wait_r[abort_slot] <= 1'b1;
         end
       end
 
       if (report) begin
-        fetched_r[report_tag] <= 1'b0;
-        early_r[report_tag]   <= 1'b0;
-        left_r[report_tag]    <= 1'b1;
+        fetched_r[report_slot] <= 1'b0;
+        early_r[report_slot]   <= 1'b0;
+        left_r[report_tag]     <= 1'b1;
       end
       if (dispatched) begin
-        fetched_r[dispatch_tag] <= 1'b0;
+        fetched_r[dispatch_slot] <= 1'b0;
         left_r[dispatch_tag] <= 1'b1;
       end
     end
@@ -289,28 +310,28 @@ module wfec_dmd_ctrl_fetch_fv
 
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
-      // at most one burst in flight per ring index
+      // at most one burst in flight per descriptor number
       if (rd_issue) assert (!flight_r[fetch_tag]);
 
       // DESC_HEAD passes a slot once its last beat is in, and the reads decided include a
       // decision in this cycle
-      assert (desc_head == arrive_ptr_r);
-      if (read_seen_r) assert (read_r == fetch_ptr_r + PTR_W'(rd_valid));
-      if (rd_valid) assert (rd_addr[DESC_LSB+:RING_MAX_LOG2] == RING_MAX_LOG2'(fetch_ptr_r));
-      if (report) assert (fetched_r[report_tag] && arrived_r[report_tag]);
+      assert (desc_head == PTR_W'(arrive_seq_r));
+      if (read_seen_r) assert (read_r == fetch_ptr + PTR_W'(rd_valid));
+      if (rd_valid) assert (rd_addr[DESC_LSB+:RING_MAX_LOG2] == RING_MAX_LOG2'(fetch_seq_r));
+      if (report) assert (queued(fetched_r, queue_tag_r, report_tag) && arrived_r[report_slot]);
       if (dispatched) begin
-        assert (fetched_r[dispatch_tag] && arrived_r[dispatch_tag]);
+        assert (queued(fetched_r, queue_tag_r, dispatch_tag) && arrived_r[dispatch_slot]);
         assert (!(report && report_tag == dispatch_tag));
-        assert (!early_r[dispatch_tag]);
-        assert (burst.ch == channel_r[dispatch_tag] && dispatch[channel_r[dispatch_tag]]);
+        assert (!early_r[dispatch_slot]);
+        assert (burst.ch == channel_r[dispatch_slot] && dispatch[channel_r[dispatch_slot]]);
       end
 
       // dispatches in ring order: nothing older waits, other than in the report register
       if (dispatched) begin
         for (int t = 0; t < RING; t++) begin
-          if (fetched_r[t] && TAG_W'(t) != dispatch_tag && !(rpt_valid && report_tag == TAG_W'(t)))
-          begin
-            assert (PTR_W'(fetch_ptr_r - order_r[t]) < PTR_W'(fetch_ptr_r - order_r[dispatch_tag]));
+          if (fetched_r[t] && queue_tag_r[t] != dispatch_tag &&
+              !(rpt_valid && report_tag == queue_tag_r[t])) begin
+            assert (TAG_W'(fetch_seq_r - queue_tag_r[t]) < TAG_W'(fetch_seq_r - dispatch_tag));
           end
         end
       end
@@ -322,13 +343,24 @@ module wfec_dmd_ctrl_fetch_fv
     end
   end
 
+  // the first number of a half while a burst of the same half is in flight
+  logic half_wait;
+  always_comb begin
+    half_wait = 1'b0;
+    for (int t = 0; t < TAGS; t++) begin
+      if (flight_r[t] && TAG_W'(t) >> (TAG_W - 1) == fetch_seq_r >> (TAG_W - 1)) half_wait = 1'b1;
+    end
+    if (fetch_seq_r[TAG_W-2:0] != '0) half_wait = 1'b0;
+  end
+
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
-      cover (dispatched && fetch_ptr_r == PTR_W'(RING + 1));
-      cover (report && rpt.status == ST_ABORT && early_age_r[report_tag] > AGE_W'(4));
+      cover (dispatched && fetch_seq_r == TAG_W'(RING + 1));
+      cover (report && rpt.status == ST_ABORT && early_age_r[report_slot] > AGE_W'(4));
       cover (report && rpt.status == ST_ILLEGAL && dispatched);
-      cover (!rd_valid && i_enable && fetch_ptr_r != i_desc_tail && flight_r[TAG_W'(fetch_ptr_r)] &&
-             PTR_W'(fetch_ptr_r - rpt_tail_r) < PTR_W'(RING));
+      cover (rd_issue && flight_r[TAG_W'(fetch_seq_r-TAG_W'(RING))]);
+      cover (!rd_valid && i_enable && fetch_ptr != i_desc_tail &&
+             PTR_W'(fetch_ptr - rpt_tail_r) < PTR_W'(RING) && half_wait);
     end
   end
 

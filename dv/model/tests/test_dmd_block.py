@@ -107,8 +107,10 @@ def test_illegal_late_and_missed(scenario):
     _, results, _ = scenario
     found = by_index(results)
     assert found[(HEAD + 1) % 8].report == rpt.Report(index=(HEAD + 1) % 8, channel=2,
-                                                      status=ST_ILLEGAL, detail=2)
-    assert found[(HEAD + 3) % 8].report == rpt.Report(index=(HEAD + 3) % 8, status=ST_LATE)
+                                                      status=ST_ILLEGAL, detail=2,
+                                                      seq=HEAD + 1)
+    assert found[(HEAD + 3) % 8].report == rpt.Report(index=(HEAD + 3) % 8, status=ST_LATE,
+                                                      seq=HEAD + 3)
     missed = found[(HEAD + 5) % 8].report
     assert missed.status == ST_NO_UW and missed.channel == 1
     assert 0 < missed.metric < missed.threshold
@@ -167,14 +169,16 @@ def test_forced_outcomes():
     assert len(results[a].writes) == 1 and len(results[a].optional_writes) == 3
     assert results[c].report.status == ST_OVERRUN and results[c].report.rate == 0
     assert results[c].llr_bytes_allowed == (0, 128, 256, 300)
-    assert results[b].report == rpt.Report(index=b, status=ST_ABORT, detail=1)
-    assert results[f].report == rpt.Report(index=f, channel=1, status=ST_BUS, detail=0x30)
+    assert results[b].report == rpt.Report(index=b, status=ST_ABORT, detail=1,
+                                   seq=results[b].pointer)
+    assert results[f].report == rpt.Report(index=f, channel=1, status=ST_BUS, detail=0x30,
+                                   seq=results[f].pointer)
     assert results[d].report.status == ST_ILLEGAL
     assert sum(sizes) == 400
 
     words = ring_words(list(results.values()), [a, b, c, d, e, f], 0)
     assert block.check_reports(list(results.values()), words, 0, RING_LOG2) == []
-    words[0][6] = 272
+    words[0][6] = words[0][6] & ~0x7FFF | 272
     assert block.check_reports(list(results.values()), words, 0, RING_LOG2) == []
     words[0][6] = 400
     assert block.check_reports(list(results.values()), words, 0, RING_LOG2) != []
@@ -197,7 +201,8 @@ def test_stop_states():
 
     # before the acquisition result every word but word 0 is zero and nothing is written
     results = stopped(block.STOP_ACQUIRING)
-    assert results[a].report == rpt.Report(index=a, status=ST_ABORT, detail=2)
+    assert results[a].report == rpt.Report(index=a, status=ST_ABORT, detail=2,
+                                   seq=results[a].pointer)
     assert not results[a].free_fields and not results[a].writes
     assert not results[a].optional_writes
     assert results[c].report == clean[c].report
@@ -218,7 +223,8 @@ def test_stop_states():
         [(addr, bytes(data)) for addr, data in clean[a].writes]
 
     results = stopped(block.STOP_ACQUIRING, ST_WATCHDOG)
-    assert results[a].report == rpt.Report(index=a, status=ST_WATCHDOG, detail=2)
+    assert results[a].report == rpt.Report(index=a, status=ST_WATCHDOG, detail=2,
+                                   seq=results[a].pointer)
 
     words = ring_words(list(results.values()), [(HEAD + k) % 8 for k in range(count)], 0)
     assert block.check_reports(list(results.values()), words, 0, RING_LOG2) == []

@@ -9,7 +9,7 @@ from .car import carrier
 from .demap import demap, request_bytes
 from .frontend import front_end, lane_times
 from .mfilter import filter_channel
-from .report import Report, ring_slot
+from .report import SEQ_MOD, Report, ring_slot
 from .sbuf import late_at_arm
 from .sizes import (CHANNELS, DESC_BYTES, ST_ABORT, ST_BUS, ST_ILLEGAL, ST_LATE,
                     ST_NO_UW, ST_OK, ST_OVERRUN, ST_PARITY, ST_WATCHDOG)
@@ -185,7 +185,7 @@ def run(settings, memory, xi, xq, desc_head, desc_tail, outcomes=None, now=None,
                                            DESC_BYTES))
         d = dsc.unpack(words)
         forced = outcomes.get(index)
-        base = dict(index=index, channel=words[0] & 7)
+        base = dict(index=index, channel=words[0] & 7, seq=pointer % SEQ_MOD)
 
         def done(ran=False, **fields):
             results.append(Expected(pointer, index, Report(**base, **fields), ran))

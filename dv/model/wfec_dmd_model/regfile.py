@@ -134,7 +134,7 @@ class RegisterFile:
             self.irq_events &= ~(data & 0xE)
             return 0
         if address == regs.ABORT:
-            self.abort_writes.append(data & 0xFF)
+            self.abort_writes.append(data & 0xFFFF)
             return 0
         if address in (regs.TIME_LO, regs.TIME_HI):
             if self.ch_enable:

@@ -9,8 +9,11 @@ FIELDS = {
     'offset': (3, 0, 16, True), 'frequency': (3, 16, 16, True),
     'phase_est': (4, 0, 16, True), 'amplitude': (4, 16, 16, False),
     'esn0': (5, 0, 16, False), 'rate': (5, 16, 16, True),
-    'llr_bytes': (6, 0, 15, False), 'gain': (7, 0, 16, False),
+    'llr_bytes': (6, 0, 15, False), 'seq': (6, 16, 16, False), 'gain': (7, 0, 16, False),
 }
+
+# descriptor numbers count the descriptors read since the ring restart, modulo SEQ_MOD
+SEQ_MOD = 1 << 16
 
 
 class Report(NamedTuple):
@@ -28,6 +31,7 @@ class Report(NamedTuple):
     esn0: int = 0
     rate: int = 0
     llr_bytes: int = 0
+    seq: int = 0
     gain: int = 0
 
 

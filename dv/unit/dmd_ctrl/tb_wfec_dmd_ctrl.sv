@@ -312,7 +312,7 @@ module tb_wfec_dmd_ctrl;
         words[2*b]   = rpt_wr_data[b][31:0];
         words[2*b+1] = rpt_wr_data[b][63:32];
       end
-      tag = int'(words[0][7:0]);
+      tag = int'(words[6][31:16]);
       expect_eq("report address", rpt_wr_addr, RPT_BASE + 32 * (rpt_written % (1 << RING_LOG2)));
       rpt_written++;
       if (tag < TAGS) begin
@@ -321,7 +321,7 @@ module tb_wfec_dmd_ctrl;
         rpt_cycle[tag] = cycle;
         rpt_order.push_back(tag);
       end else begin
-        fail($sformatf("report for unknown index %0d", tag));
+        fail($sformatf("report for unknown descriptor number %0d", tag));
       end
       rpt_resp_due = cycle + RPT_LATENCY;
     end
@@ -488,7 +488,8 @@ module tb_wfec_dmd_ctrl;
     expect_eq($sformatf("report %0d count", tag), rpt_count[tag], 1);
     expect_eq($sformatf("report %0d word 0", tag), rpt_words[tag][0], word0);
     for (int k = 1; k < 8; k++) begin
-      expect_eq($sformatf("report %0d word %0d", tag, k), rpt_words[tag][k], want[k]);
+      expect_eq($sformatf("report %0d word %0d", tag, k), rpt_words[tag][k],
+                k == 6 ? want[k] | (32'(tag) << 16) : want[k]);
     end
   endtask
 

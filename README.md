@@ -405,9 +405,6 @@ Demodulator:
   buffer's history a waiting deadline lies within 512 samples at R = 256
   (131,072 cycles) of the present, so the cycle cannot arise, but that is an
   argument, not a proof, and the specification's bound is not yet tightened.
-- The fetch keeps a busy bit for each of the 256 ring slots, and a burst that
-  stays in flight for a whole trip around the ring stops the fetch at its
-  slot even when fewer bursts than the ring size are in flight.
 - An `ABORT` or a channel disable in the cycle of the tracker's `late[c]`
   reports an abort (detail 1) rather than a late burst. The specification does
   not yet say which outcome a hit in that cycle has.
