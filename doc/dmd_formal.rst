@@ -34,10 +34,11 @@ proof                       method and depth      sizes            time
                                                   8 samples
 ``formal/dmd_demap``        k-induction, closed   two channels     32 s
                             at depth 4
-``formal/dmd_ctrl_fetch``   bounded, depth 24     two channels,    149 s
-                                                  ring of four
+``formal/dmd_ctrl_fetch``   bounded, depth 24     two channels,    378 s
+                                                  ring of four,
+                                                  3-bit numbers
 ``formal/dmd_ctrl_chan``    bounded, depth 30     one channel,     513 s
-                                                  ring of four
+                                                  2-bit numbers
 ==========================  ====================  ===============  ==========
 
 The times are wall-clock times of all default tasks of one file, cover
@@ -121,9 +122,11 @@ taken within ``CHANNELS + 1`` cycles. ``DESC_TAIL`` stays within a ring of
 registers enforce. ``RPT_TAIL`` advances only over
 descriptors that have left the dispatch queue, in any order, and the harness
 names the descriptor number of each report that it passes. Descriptor
-numbers are 3 bits wide in the proof, so the number space wraps every two
-trips around the ring of four and the wait at the start of a half is
-reached. The first descriptor can
+numbers are 3 bits wide in the proof. They wrap only after about 28 cycles,
+beyond the depth, so the wait at the start of a half is left to a directed
+test of the fetch in ``dv/unit/dmd_ctrl``, built with 3-bit numbers, which
+holds burst 0 in flight and requires the fetch to wait at number 0 of the
+next lap until that burst's report. The first descriptor can
 arrive by cycle 6, so a miss of the bound can show within depth 24 only for
 the first few descriptors.
 

@@ -1,8 +1,7 @@
-# Ring of four, two channels, 3-bit descriptor numbers, so the number space wraps every two trips
-# around the ring and each half holds one trip. The conversion is replaced by a stand-in that
-# answers within four cycles with a free late flag. Reads are ready and every beat arrives within
-# three cycles, the report arbiter takes a waiting report within CHANNELS + 1 cycles (the report
-# queue has space), DESC_TAIL never withdraws a decided read, and RPT_TAIL moves only over
+# Ring of four, two channels, 3-bit descriptor numbers. The conversion is replaced by a stand-in
+# that answers within four cycles with a free late flag. Reads are ready and every beat arrives
+# within three cycles, the report arbiter takes a waiting report within CHANNELS + 1 cycles (the
+# report queue has space), DESC_TAIL never withdraws a decided read, and RPT_TAIL moves only over
 # descriptors that have left the unit, in any order, and names the descriptor number of each
 # report it passes. Fields that no check reads are held at zero.
 #
@@ -17,9 +16,9 @@
 # descriptors.
 #
 # cover: a dispatch after the ring wrapped, an abort waiting for its report, an illegal descriptor
-# reported in the cycle of a dispatch, a read of a ring slot whose earlier burst is still in
-# flight, and a fetch that waits at the first number of a half while a burst of that half is in
-# flight although fewer bursts than the ring holds are in flight, to depth 30.
+# reported in the cycle of a dispatch and a read of a ring slot whose earlier burst is still in
+# flight, to depth 30. The number space wraps only after about 28 cycles, so the wait at the start
+# of a half is beyond the bounded check and is run in dv/unit/dmd_ctrl instead.
 [tasks]
 bmc default main
 cover default main

@@ -343,24 +343,12 @@ module wfec_dmd_ctrl_fetch_fv
     end
   end
 
-  // the first number of a half while a burst of the same half is in flight
-  logic half_wait;
-  always_comb begin
-    half_wait = 1'b0;
-    for (int t = 0; t < TAGS; t++) begin
-      if (flight_r[t] && TAG_W'(t) >> (TAG_W - 1) == fetch_seq_r >> (TAG_W - 1)) half_wait = 1'b1;
-    end
-    if (fetch_seq_r[TAG_W-2:0] != '0) half_wait = 1'b0;
-  end
-
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
       cover (dispatched && fetch_seq_r == TAG_W'(RING + 1));
       cover (report && rpt.status == ST_ABORT && early_age_r[report_slot] > AGE_W'(4));
       cover (report && rpt.status == ST_ILLEGAL && dispatched);
       cover (rd_issue && flight_r[TAG_W'(fetch_seq_r-TAG_W'(RING))]);
-      cover (!rd_valid && i_enable && fetch_ptr != i_desc_tail &&
-             PTR_W'(fetch_ptr - rpt_tail_r) < PTR_W'(RING) && half_wait);
     end
   end
 

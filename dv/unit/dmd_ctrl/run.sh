@@ -24,6 +24,20 @@ verilator --binary --timing --assert -j 2 -Wno-fatal "${flags[@]}" --top-module 
 "${build}/obj/Vtb_wfec_dmd_ctrl" "${plusargs[@]}" | tee "${build}/run.log"
 grep -q "dmd_ctrl unit test PASSED" "${build}/run.log"
 
+# the fetch alone with 3-bit descriptor numbers, so that the numbers wrap within a few reads.
+# Under coverage it is left out, because its run would replace the main run's data file.
+if [ -n "${WFEC_COVERAGE:-}" ]; then
+  echo "SKIP fetch wrap: not run under coverage"
+else
+  verilator --binary --timing --assert -j 2 -Wno-fatal \
+    -DWFEC_DMD_SEQ_W=3 -DWFEC_DMD_RING_LOG2=2 -DWFEC_DMD_CHANNELS=2 \
+    --top-module tb_wfec_dmd_ctrl_fetch -Mdir "${build}/fetch_obj" rtl/wfec_dmd_pkg.sv \
+    rtl/wfec_dmd_ctrl_conv.sv rtl/wfec_dmd_ctrl_fetch.sv dv/unit/dmd_ctrl/tb_wfec_dmd_ctrl_fetch.sv \
+    >"${build}/fetch_build.log" 2>&1 || { cat "${build}/fetch_build.log"; exit 1; }
+  "${build}/fetch_obj/Vtb_wfec_dmd_ctrl_fetch" | tee "${build}/fetch_run.log"
+  grep -q "dmd_ctrl fetch wrap test PASSED" "${build}/fetch_run.log"
+fi
+
 # the variants with the abort one cycle before armed and the disable in the cycle of armed run
 # alone, because their bursts take the ring indices of the main run's. Under coverage they are
 # left out, because their runs would replace the main run's data file.
