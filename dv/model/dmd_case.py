@@ -44,6 +44,9 @@ ACQ_RESPONSE = {4: 2160, 5: 2432, 8: 3888, 16: 6396, 32: 11548, 64: 21908, 128: 
 # cycles that a script command waits for the last LLR beat of a burst in write-out
 WRITE_WAIT = 200000
 
+# cycles that a doorbell waits for DESC_HEAD to pass the slot it writes
+HEAD_WAIT = 400000
+
 # a burst that never ran reports before an older running burst of its channel when the
 # older one still needs this many input samples after the younger one ends
 ORDER_MARGIN = 4000
@@ -67,6 +70,7 @@ class Case:
         self.ring_log2 = ring.get('log2', 5)
         self.ring_size = 1 << self.ring_log2
         self.desc_base = number(ring.get('desc_base', 0x0001_0000))
+        self.wait_head = bool(ring.get('wait_head', False))
         self.rpt_base = number(ring.get('rpt_base', 0x0002_0000))
         self.axi = spec.get('axi', {})
         self.wdog = number(spec.get('watchdog', 0))
@@ -424,7 +428,8 @@ def _predict(case, b):
     uw_len, n, pl, pp = _burst_layout(b)
     words = _descriptor_words(case, b)
     ring_time = number(b.get('ring_at', 0))
-    zero = report.Report(index=b['pointer'] % case.ring_size, channel=b['ch'])
+    zero = report.Report(index=b['pointer'] % case.ring_size, channel=b['ch'],
+                         seq=b['pointer'] % report.SEQ_MOD)
     expect = {'name': b['name'], 'pointer': b['pointer'], 'channel': b['ch'],
               'ring_at': ring_time, 'data_end': b['data_end'], 'any': [], 'llr': None,
               'halted': bool(b.get('halted')), 'r': c['r'], 'last_sample': b['last_sample']}
@@ -743,6 +748,14 @@ def _build_phase(spec, out_dir, prefix, first, last):
         if spec.get('post_after_head') and top >= case.ring_size:
             script.add('wait_passed', regs.DESC_HEAD, (top - case.ring_size) % (2 * case.ring_size),
                        case.ring_log2 + 1, number(spec.get('post_wait', 200000)))
+        # firmware writes a slot again only once DESC_HEAD has passed its earlier descriptor,
+        # which with DESC_TAIL at the slot's pointer is any DESC_HEAD but the earlier pointer
+        reused = [b for b in bs if b['pointer'] >= case.ring_size]
+        if case.wait_head and reused:
+            if len(bs) != 1:
+                raise ValueError('a doorbell that waits for DESC_HEAD rings one descriptor')
+            earlier = (reused[0]['pointer'] - case.ring_size) % (2 * case.ring_size)
+            script.add('wait_reg_not', regs.DESC_HEAD, earlier, 0x1FF, HEAD_WAIT)
         for b in bs:
             for k, word in enumerate(_descriptor_words(case, b)):
                 slot = case.desc_base + 32 * (b['pointer'] % case.ring_size)
@@ -998,7 +1011,7 @@ def _event_commands(case, script, event, enable):
         b = case.by_name[event['burst']]
         if event.get('state') == 'writing':
             script.add('wait_write_end', b['last_write'], WRITE_WAIT)
-        script.write(regs.ABORT, b['pointer'] % case.ring_size)
+        script.write(regs.ABORT, b['pointer'] % report.SEQ_MOD)
 
         # a hit leaves the abort-miss bit clear for the next read
         script.add('read', regs.IRQ_STATUS, 0, 4)
@@ -1136,20 +1149,21 @@ def compare(expected, out_dir):
                 problems.append(f'report {pointer}: unassigned bits set {extra}')
             reports.append((pointer, report.unpack(words)))
 
-    # every descriptor exactly one report, matched by index to the oldest open descriptor
+    # every descriptor exactly one report, matched by its descriptor number
     open_bursts = sorted(expected['bursts'], key=lambda e: e['pointer'])
     matched = {}
     for pointer, got in reports:
-        # Two bursts read from one ring slot may be in flight together, so such a case
-        # matches a report to the oldest open burst of its channel and leaves index alone.
+        # a case may match a report to the oldest open burst of its channel instead of by its
+        # descriptor number
         if expected.get('match') == 'channel':
             candidates = [e for e in open_bursts if e['channel'] == got.channel
                           and e['name'] not in matched and not e['halted']]
         else:
-            candidates = [e for e in open_bursts if e['pointer'] % size == got.index
+            candidates = [e for e in open_bursts if e['pointer'] % report.SEQ_MOD == got.seq
                           and e['name'] not in matched and not e['halted']]
         if not candidates:
-            problems.append(f'report {pointer}: index {got.index} matches no open descriptor')
+            problems.append(f'report {pointer}: descriptor number {got.seq} matches no open '
+                            'descriptor')
             continue
         matched[candidates[0]['name']] = (pointer, got)
     for e in expected['bursts']:

@@ -405,9 +405,6 @@ Demodulator:
   buffer's history a waiting deadline lies within 512 samples at R = 256
   (131,072 cycles) of the present, so the cycle cannot arise, but that is an
   argument, not a proof, and the specification's bound is not yet tightened.
-- The fetch keeps a busy bit for each of the 256 ring slots, and a burst that
-  stays in flight for a whole trip around the ring stops the fetch at its
-  slot even when fewer bursts than the ring size are in flight.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
   overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
   inputs of the burst-level run or accepted as any outcome the specification
