@@ -184,7 +184,7 @@ The demodulator's figures, against the targets of its plan:
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| every burst of the top-level cases against the bit-exact model, every LLR byte and report field | bit exact | 46 of 46 cases pass from random initial state (seed 1) | `make test` (`dv/run_dmd_tests.py`) |
+| every burst of the top-level cases against the bit-exact model, every LLR byte and report field | bit exact | 65 of 65 cases pass from random initial state (seed 1) | `make test` (`dv/run_dmd_tests.py`) |
 | eight channels at R = 8 and four at R = 4, every input cycle valid, back-to-back bursts (4-symbol guards, 64-symbol UWs, 64 to 2,048 data symbols), AXI latency 20, 200,000 cycles | no overrun, no late burst, no lost sample, bit exact | met: 41 and 47 bursts bit exact, no late burst or overrun, `TIME_LO` 200,000 | `make test` (`dmd_throughput_r8`, `dmd_throughput_r4`) |
 | the acquisition budget's mix: four channels at R = 4, every input cycle valid, back-to-back bursts of 64 data symbols without pilots (4-symbol guards, 64-symbol UWs, W = 8), AXI latency 20, 200,000 cycles, the descriptor ring refilled while the samples play | no overrun, no late burst, no lost sample, bit exact | met: 368 bursts bit exact (one every 543 cycles on average, against 528 in the budget), no late burst or overrun, `TIME_LO` 200,000 | `make test` (`dmd_throughput_r4_short`) |
 | report latency from the input sample that ends the last data symbol, every burst of the three throughput cases | 16 symbol periods plus 8,000 cycles | 1,051 cycles at R = 8, 1,184 cycles at R = 4, 1,397 cycles at R = 4 with 64 data symbols (worst) | `make test` (same cases) |
