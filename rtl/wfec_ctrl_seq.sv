@@ -534,8 +534,8 @@ module wfec_ctrl_seq
       step_load[h]  = step_r[h] == STEP_LOAD;
       step_exec[h]  = step_r[h] == STEP_EXEC;
       step_wb[h]    = step_r[h] == STEP_WB;
-      bus_err[h]    = unit_err[h] && unit_code[h] == ERR_BUS;
-      parity_err[h] = unit_err[h] && unit_code[h] == ERR_PARITY;
+      bus_err[h]    = new_err[h] && new_code[h] == ERR_BUS;
+      parity_err[h] = new_err[h] && new_code[h] == ERR_PARITY;
     end
   end
 
