@@ -9,9 +9,11 @@ set out_max 3.0
 set out_min 0.5
 
 # ports between layout parts: the driving part must bring the signal out within half the period
-# of the clock edge at its clock pin, and the receiving part keeps the other half
+# of the clock edge at its clock pin, and the receiving part keeps the other half. The driving
+# part holds it for 1.0 ns, which its own clock tree gives at the fast corner, so the receiving
+# part pads its inputs only for the rest of its own tree.
 set part_arrival [expr {$clk_period / 2.0}]
-set part_hold 0.5
+set part_hold 1.0
 
 # integration: a moderate buffer drives every input, and every output sees a few loads and a wire
 set drive_cell sg13g2_buf_4

@@ -56,8 +56,8 @@ and macros not counted) before its long stages.
 | load on every output | 0.010 pF |
 | block ports, input delay, max and min | 3.0 ns, 0.5 ns |
 | block ports, output delay, max and min | 3.0 ns, 0.5 ns |
-| ports between parts, input delay, max and min | 6.25 ns, 0.5 ns |
-| ports between parts, output delay, max and min | 6.25 ns, -0.5 ns |
+| ports between parts, input delay, max and min | 6.25 ns, 1.0 ns |
+| ports between parts, output delay, max and min | 6.25 ns, -1.0 ns |
 | corners | slow (1.08 V, 125 C), fast (1.32 V, -40 C; SRAM -55 C) |
 | hold repair margin | 0.2 ns |
 
@@ -65,8 +65,11 @@ The block ports (APB, AXI and `o_irq`) are met by the integration. A port betwee
 every port of `wfec_siso` and `wfec_vit_metric`, every port of the rest of `wfec_vit`, and every
 port that `cut.tcl` makes from the pin of a unit cut out, apart from the clock and the reset. Its
 input and output delays add up to the period. The driving part must bring the signal out within
-half the period (6.25 ns) of the clock edge at its clock pin and hold it for 0.5 ns after the
-edge, and the receiving part is timed with the same figures. The delays are taken from the
+half the period (6.25 ns) of the clock edge at its clock pin and hold it for 1.0 ns after the
+edge, and the receiving part is timed with the same figures. A part's clock tree alone delays
+its outputs by more than 1.0 ns at the fast corner (1.15 ns of insertion delay at least in
+`wfec_siso`), so the hold figure costs the driving part nothing and spares the receiving part
+most of the delay cells that a smaller figure would need at its inputs. The delays are taken from the
 clock edge at the part's clock pin, so a part's own clock tree (about 2 ns of insertion delay
 at the slow corner in `wfec_siso`) counts against its outputs and for its inputs, as it does in
 the assembled engine.
