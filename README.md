@@ -177,7 +177,7 @@ issues.
 | CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | this tree, in a clean clone with an empty HOME, beside a second CI run pinned to two cores (stopped in its mutants) and two layout runs, so slower than on a free machine: lint 22 s, test 366 s, elab 37 s, ram-map 155 s, coverage 1,216 s, mutants 3,224 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 4,595 s beside them (its `wfec_dmd_ctrl_chan` bounded proof took about 75 minutes of that at a fifth of a core), 5,024 s in all, every target passed | `.ci/run` |
 | CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | not measured whole on this tree. On a tree of this session before the demodulator fault fixes: lint 6 s, test 317 s, elab 37 s, ram-map 154 s, coverage 637 s, formal without `bmc4` 438 s beside them, mutants 1,649 s (52 rows, run again alone after the first run stopped on a table fault), 2,800 s (47 minutes) in all; its test target failed on three model self-tests since fixed. On this tree, beside the 8-core run and the layouts, the pinned run reached lint 11 s, test 384 s, elab 40 s, ram-map 239 s and coverage 1,684 s before it was stopped in its mutants to free the machine | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | this RTL synthesized: 342,040 cells, 9.98 mm2, +2.457 ns on the synthesized netlist; its global placement was stopped unfinished after about an hour on three threads, so there is no placed figure for it. Earlier, the release RTL synthesized: 343,197 cells, 9.95 mm2, 82 SRAM macros. Placed run, on the RTL before the Viterbi group select and the DMA write-buffer parity: +2.618 ns on the synthesized netlist, -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf` (-5.183 ns), then `wfec_vit` (-1.502 ns, before its change), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns); every other unit +0.36 ns or better | `make synth` |
-| layout per part, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not completed, see known issues: `wfec_siso` routed with no DRC violation and setup met at both corners (+1.372 and +4.323 ns), hold missed by -0.067 ns (slow) and -0.053 ns (fast); its routed netlist passes `make gls GLS_PART=siso`; `rest_cd` routed without violations before its antenna repair finished; `vit_metric`, `vit_rest`, `rest_rl` and `rest_ie` not run | `make pnr` |
+| layout per part, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not met: no part laid out on this RTL with the present constraints. `wfec_siso` with an earlier form of the part budget stopped at global routing (GRT-0116, congestion after 5,091 hold cells), -2.05 ns setup after clock-tree synthesis; see known issues | `make pnr` |
 | gate-level check of the release RTL's `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset | `make gls` |
 
 The demodulator's figures, against the targets of its plan:
@@ -209,57 +209,44 @@ completion record's cycle count of every job is printed in the test logs.
 Each line is a miss, a weakness or a part not yet done, with its reason. None
 is a known data corruption or hang.
 
-- The layout has not been completed. `make pnr` now lays the engine out in six
+- The layout has not been completed. `make pnr` lays the engine out in six
   parts of at most about 60,000 cells after the floorplan (`syn/README.md`):
-  `wfec_siso` whole (42,637 cells, 20 macros), `wfec_vit` as its metric array
-  with the best state search (`vit_metric`) and the rest of the unit
-  (`vit_rest`), because the whole unit has 75,420 cells, and the rest of the
+  `wfec_siso` whole, `wfec_vit` as its metric array with the best state search
+  (`vit_metric`) and the rest of the unit (`vit_rest`), and the rest of the
   engine at `WFEC_KMAX` = 2048 as `rest_cd` (controller, DMA and the top
-  level's gates, 47,456 cells, 4 macros), `rest_rl` (rate de-matcher and LLR
-  buffer) and `rest_ie` (turbo sequencer, interleaver and encoders). This
-  session ran `wfec_siso` and `rest_cd`, two runs of four threads each beside
-  tests. Their RTL is unchanged since, except a grant width in
-  `wfec_dma_addr` that stays the same for the engine's three clients. `vit_metric`, `vit_rest`,
-  `rest_rl` and `rest_ie` have not run, so their cell counts are not known.
-  Worst slack at the slow corner by stage, from the flow's stage reports:
-
-  | part | after placement | after clock-tree synthesis | after global routing | detailed routing |
-  |---|---|---|---|---|
-  | `wfec_siso` | +2.35 ns | +0.42 ns | +0.36 ns setup, -0.28 ns hold, without the repair after global routing | every net routed, no router DRC violation; setup +1.372 ns (slow), +4.323 ns (fast); hold -0.067 ns (slow), -0.053 ns (fast) |
-  | `rest_cd` | +1.36 ns | +0.03 ns | -0.00 ns setup, +0.21 ns hold | no violation after nine passes; antenna repair rounds still running when the session ended, no final timing |
-
-  Detailed routing started with 52,758 violations on `wfec_siso` and 54,508
-  on `rest_cd`, mostly Metal2 shorts and spacing, and cleared them in eight and
-  nine passes (52,758, 32,110, 29,640, 3,165, 21, 4, 4, 0 and 54,508, 27,628,
-  24,840, 2,694, 176, 12, 8, 8, 0), in about two and a half hours and one and
-  a half hours with four threads on a loaded machine. The flow's antenna repair then
-  re-routes after each round of diodes (197 antenna violations on `wfec_siso`
-  after the first routing, 228 on `rest_cd`). Peak memory was 3.4 GB for
-  `wfec_siso` and 1.6 GB for `rest_cd` up to global routing.
-  `wfec_siso`'s routed figures come from `syn/pnr_sta.tcl` on `6_final.odb`
-  with its extracted parasitics, run by hand with the constraints of
-  `6_1_fill.sdc` because the flow's final report had not yet written
-  `6_final.sdc`. Its worst hold path runs from an `alpha_r` flop to the data
-  input of a window store macro (library hold time about 0.44 ns), and comes
-  from the skipped repair after global routing. The routed netlist passed
-  `make gls GLS_PART=siso` (`tc_k40`, `tc_m64_m68_m416` and the reset from X).
-  A second attempt needs the hold repaired after global routing without
-  GRT-0183, for example with a larger hold margin at clock-tree synthesis.
-  `rest_cd`'s worst path after global routing runs from `i_pwdata` through
-  the APB write checks of `wfec_ctrl_regs` to `o_pslverr`, a path from port to
-  port that the hold repair lengthened with delay cells at the input. Giving
-  `o_pslverr` a register (the checks in the first access cycle, the error in
-  the next) would take it off the port path. Earlier attempts, before the
-  split: `wfec_vit` whole reached global routing (+1.52 ns after placement,
-  +1.48 ns after clock-tree synthesis), and the rest whole at `WFEC_KMAX`
-  2048 reached global routing with -3.34 ns and -1.19 ns in `wfec_llr_buf`,
-  on RTL before the LLR buffer's load port register. That register, the rate
-  de-matcher's stop at it and the controller's setup-phase decode have not
-  yet been timed in a layout run. `tc_throughput` is unchanged at 106,084
-  cycles.
+  level's gates), `rest_rl` (rate de-matcher and LLR buffer) and `rest_ie`
+  (turbo sequencer, interleaver and encoders). No part has been laid out on
+  this RTL with the constraints of `syn/constraint.sdc` as they stand, so no
+  part is signed off. The one run of this RTL, `wfec_siso` (42,898 cells after
+  the floorplan, 20 macros, six threads), was built with an earlier form of the
+  constraints: ports between parts at 3.0 ns in and 9.5 ns out for setup and
+  0.5 ns in and -0.5 ns out for hold, with a hold margin of 0.35 ns. Its worst
+  setup slack at the slow corner was -0.92 ns after placement and -2.05 ns
+  after clock-tree synthesis (TNS -43.48 ns), all on outputs, because the 3.0
+  ns arrival allowed less than a part's own clock tree (1.9 ns of insertion
+  delay). The hold repair then inserted 5,091 delay cells (5.3 % of the area),
+  most of them at inputs held for only 0.5 ns against that tree, and global
+  routing stopped with GRT-0116 (congestion, 7,226 overflowed edges, most on
+  Metal2 and Metal4) after 51 minutes. The constraints were changed after
+  that run to their present form (half the period each way, 1.0 ns of hold).
+  On that run's clock-tree netlist with placement parasitics, timed by hand
+  in OpenSTA at the slow corner, the worst output arrived 4.84 ns after the
+  clock edge (`o_inject_taken`) and the worst input path had 3.51 ns of slack
+  at 3.0 ns of input delay, so under the present figures they would have
+  +1.16 ns and +0.26 ns. A layout of all six parts with the present constraints
+  takes more than this machine gives one session (about 30,000 cells an hour
+  on six threads).
+- The cut parts (`rest_cd`, `rest_rl`, `rest_ie` and `vit_rest`) still hold
+  nets that join the pins of two units cut out, or a block port and such a
+  pin, and copies of the top level's own gates (`syn/README.md`). Under the
+  part budget each such net or gate between two other parts is a path from
+  an input port to an output port, timed against the whole period of port
+  delay, so these parts fail by construction until `cut.tcl` drops those
+  nets and gives each top-level gate to one part.
 - The `wfec_siso` layout skips the flow's repair after global routing, because
   that repair stopped with OpenROAD's GRT-0183 fault in the incremental
-  router.
+  router, and keeps a hold margin of 0.35 ns at clock-tree synthesis to make
+  up for it.
 - `formal/vit` proves the path-metric spread at 8 and 16 states to depths 10
   and 8, not at 256 states, where only the simulation assertions hold it. CI
   runs the 16-state check to depth 7 only, and depth 8 runs in
