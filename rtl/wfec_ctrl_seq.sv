@@ -42,24 +42,26 @@ module wfec_ctrl_seq
     input  logic          [7:0] i_load_err_detail,
 
     // execute step
-    output logic          [EXEC_UNITS-1:0] o_exec_start,
-    output job_t                           o_exec_job,
-    output logic                           o_exec_half,
-    output logic                           o_exec_flush,
-    input  logic          [EXEC_UNITS-1:0] i_exec_done,
-    input  stage_result_t [EXEC_UNITS-1:0] i_exec_result,
+    output logic          [EXEC_UNITS-1:0]      o_exec_start,
+    output job_t                                o_exec_job,
+    output logic                                o_exec_half,
+    output logic                                o_exec_flush,
+    input  logic          [EXEC_UNITS-1:0]      i_exec_done,
+    input  stage_result_t [EXEC_UNITS-1:0]      i_exec_result,
+    input  logic          [EXEC_UNITS-1:0][3:0] i_exec_parity,
 
     // write-back step
-    output logic          [WB_UNITS-1:0] o_wb_start,
-    output job_t                         o_wb_job,
-    output logic                         o_wb_flush,
-    input  logic          [WB_UNITS-1:0] i_wb_done,
-    input  stage_result_t [WB_UNITS-1:0] i_wb_result,
-    input  logic                         i_wb_err,
-    input  err_code_e                    i_wb_err_code,
-    input  logic          [         7:0] i_wb_err_detail,
-    input  logic                         i_wb_err_same,
-    input  logic          [         3:0] i_wb_err_client
+    output logic          [WB_UNITS-1:0]      o_wb_start,
+    output job_t                              o_wb_job,
+    output logic                              o_wb_flush,
+    input  logic          [WB_UNITS-1:0]      i_wb_done,
+    input  stage_result_t [WB_UNITS-1:0]      i_wb_result,
+    input  logic          [WB_UNITS-1:0][3:0] i_wb_parity,
+    input  logic                              i_wb_err,
+    input  err_code_e                         i_wb_err_code,
+    input  logic          [         7:0]      i_wb_err_detail,
+    input  logic                              i_wb_err_same,
+    input  logic          [         3:0]      i_wb_err_client
 );
 
   localparam int unsigned UNITS = EXEC_UNITS;
@@ -134,7 +136,9 @@ module wfec_ctrl_seq
   err_code_e rec_code[HALVES];
   logic [7:0] unit_detail[HALVES], early_detail[HALVES], new_detail[HALVES], set_detail[HALVES];
   logic [7:0] rec_detail[HALVES];
-  logic [HALVES-1:0] load_live, wb_live;
+  logic [HALVES-1:0] load_live, exec_live, wb_live;
+  logic [HALVES-1:0] exec_parity, wb_parity;
+  logic [3:0] exec_group[HALVES], wb_group[HALVES];
   logic load_flush_r, exec_flush_r, wb_flush_r;
   logic wb_port_start;
   logic take;
@@ -218,7 +222,25 @@ module wfec_ctrl_seq
       // Errors are taken when they are seen, not with the unit's done, which waits for the
       // outstanding bursts. A unit clears its result at its start, so that cycle is skipped.
       load_live[h] = busy_r[h] && step_r[h] == STEP_LOAD && pend_r[h][LOAD_UNIT] && !starting_r[h];
+      exec_live[h] = busy_r[h] && step_r[h] == STEP_EXEC && pend_r[h] != '0 && !starting_r[h];
       wb_live[h] = busy_r[h] && step_r[h] == STEP_WB && pend_r[h] != '0 && !starting_r[h];
+
+      // parity groups the units show before their done, lowest unit first
+      exec_parity[h] = 1'b0;
+      exec_group[h] = '0;
+      wb_parity[h] = 1'b0;
+      wb_group[h] = '0;
+      for (int u = UNITS - 1; u >= 0; u--) begin
+        if (exec_live[h] && pend_r[h][u] && i_exec_parity[u] != '0) begin
+          exec_parity[h] = 1'b1;
+          exec_group[h]  = i_exec_parity[u];
+        end
+        if (wb_live[h] && pend_r[h][u] && i_wb_parity[u] != '0) begin
+          wb_parity[h] = 1'b1;
+          wb_group[h]  = i_wb_parity[u];
+        end
+      end
+
       early_err[h] = 1'b0;
       early_code[h] = ERR_NONE;
       early_detail[h] = '0;
@@ -238,6 +260,14 @@ module wfec_ctrl_seq
         early_err[h] = 1'b1;
         early_code[h] = ERR_PARITY;
         early_detail[h] = i_wb_result[WB_RATEDM].err_detail;
+      end else if (exec_parity[h]) begin
+        early_err[h] = 1'b1;
+        early_code[h] = ERR_PARITY;
+        early_detail[h] = 8'(exec_group[h]);
+      end else if (wb_parity[h]) begin
+        early_err[h] = 1'b1;
+        early_code[h] = ERR_PARITY;
+        early_detail[h] = 8'(wb_group[h]);
       end
       early_err[h] = early_err[h] && !has_err[h] && !i_halt;
       unit_err[h] = unit_err[h] && !has_err[h] && !i_halt;

@@ -8,18 +8,20 @@ module wfec_iter
     input logic i_load_start,
 
     // execute step
-    input  logic          i_start,
-    input  job_t          i_job,
-    input  logic          i_flush,
-    output logic          o_done,
-    output stage_result_t o_result,
+    input  logic                i_start,
+    input  job_t                i_job,
+    input  logic                i_flush,
+    output logic                o_done,
+    output stage_result_t       o_result,
+    output logic          [3:0] o_parity_group,
 
     // write-back step
-    input  logic          i_wb_start,
-    input  job_t          i_wb_job,
-    input  logic          i_wb_flush,
-    output logic          o_wb_done,
-    output stage_result_t o_wb_result,
+    input  logic                i_wb_start,
+    input  job_t                i_wb_job,
+    input  logic                i_wb_flush,
+    output logic                o_wb_done,
+    output stage_result_t       o_wb_result,
+    output logic          [3:0] o_wb_parity_group,
 
     // llr buffer, execute side
     output llr_port_req_t o_buf_req,
@@ -455,6 +457,7 @@ module wfec_iter
       .o_done          (o_wb_done),
       .o_result        (o_wb_result),
       .o_busy          (pack_busy),
+      .o_parity_group  (o_wb_parity_group),
       .o_rd_en         (pack_rd_en),
       .o_rd_addr       (pack_rd_addr),
       .i_rd_data       (hd_rdata[wb_buf_r]),
@@ -472,8 +475,12 @@ module wfec_iter
       .o_out_flush     (o_out_flush)
   );
 
-  assign o_done   = (state_r == IT_DONE);
+  assign o_done = (state_r == IT_DONE);
   assign o_result = o_done ? result_r : '0;
+
+  // The group is shown while the stream drains, well ahead of the done, so that the controller
+  // can stop the job in the cycle the error is known.
+  assign o_parity_group = (state_r == IT_DRAIN) ? err_group_r : '0;
 
   logic unused_inputs;
   assign unused_inputs = ^i_job;

@@ -5,12 +5,13 @@ module wfec_iter_pack
     input logic i_rst_n,
 
     // write-back step
-    input  logic          i_start,
-    input  job_t          i_job,
-    input  logic          i_flush,
-    output logic          o_done,
-    output stage_result_t o_result,
-    output logic          o_busy,
+    input  logic                i_start,
+    input  job_t                i_job,
+    input  logic                i_flush,
+    output logic                o_done,
+    output stage_result_t       o_result,
+    output logic                o_busy,
+    output logic          [3:0] o_parity_group,
 
     // held hard-decision buffer
     output logic                               o_rd_en,
@@ -256,6 +257,7 @@ module wfec_iter_pack
       .o_done          (o_done),
       .o_result        (o_result),
       .o_busy          (o_busy),
+      .o_parity_group  (o_parity_group),
       .o_state         (state_r),
       .o_launch        (launch),
       .o_k             (k_r),

@@ -7,12 +7,13 @@ module wfec_out_client
     input logic i_rst_n,
 
     // write-back step
-    input  logic          i_start,
-    input  job_t          i_job,
-    input  logic          i_flush,
-    output logic          o_done,
-    output stage_result_t o_result,
-    output logic          o_busy,
+    input  logic                i_start,
+    input  job_t                i_job,
+    input  logic                i_flush,
+    output logic                o_done,
+    output stage_result_t       o_result,
+    output logic                o_busy,
+    output logic          [3:0] o_parity_group,
 
     // stream source
     output wb_state_e              o_state,
@@ -144,6 +145,7 @@ module wfec_out_client
 
   assign o_done           = (state_r == WB_DONE);
   assign o_busy           = (state_r != WB_IDLE);
+  assign o_parity_group   = (parity_r && state_r != WB_IDLE) ? 4'(PARITY_GROUP) : '0;
 
   always_comb begin
     o_result = '0;

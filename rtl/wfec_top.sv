@@ -128,10 +128,12 @@ module wfec_top
   logic port_half;
   logic [EXEC_UNITS-1:0] exec_start, exec_done;
   stage_result_t [EXEC_UNITS-1:0] exec_result;
+  logic [EXEC_UNITS-1:0][3:0] exec_parity;
   job_t exec_job;
   logic exec_half, exec_flush;
   logic [WB_UNITS-1:0] wb_start, wb_done;
   stage_result_t [WB_UNITS-1:0] wb_result;
+  logic [WB_UNITS-1:0][3:0] wb_parity;
   job_t wb_job;
   logic wb_flush;
 
@@ -200,11 +202,13 @@ module wfec_top
       .o_exec_flush     (exec_flush),
       .i_exec_done      (exec_done),
       .i_exec_result    (exec_result),
+      .i_exec_parity    (exec_parity),
       .o_wb_start       (wb_start),
       .o_wb_job         (wb_job),
       .o_wb_flush       (wb_flush),
       .i_wb_done        (wb_done),
       .i_wb_result      (wb_result),
+      .i_wb_parity      (wb_parity),
       .i_load_err       (load_err),
       .i_load_resp      (load_resp),
       .i_hrd_err        (hrd_err),
@@ -445,6 +449,12 @@ module wfec_top
       .o_inject_taken(inject_siso)
   );
 
+  // The Viterbi unit and the encoder end at once on a parity error, so their results carry it.
+  assign exec_parity[EXEC_VIT] = '0;
+  assign exec_parity[EXEC_ENC] = '0;
+  assign wb_parity[WB_VIT] = '0;
+  assign wb_parity[WB_RATEDM] = '0;
+
   wfec_iter u_iter (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -454,11 +464,13 @@ module wfec_top
       .i_flush          (exec_flush),
       .o_done           (exec_done[EXEC_ITER]),
       .o_result         (exec_result[EXEC_ITER]),
+      .o_parity_group   (exec_parity[EXEC_ITER]),
       .i_wb_start       (wb_start[WB_ITER]),
       .i_wb_job         (wb_job),
       .i_wb_flush       (wb_flush),
       .o_wb_done        (wb_done[WB_ITER]),
       .o_wb_result      (wb_result[WB_ITER]),
+      .o_wb_parity_group(wb_parity[WB_ITER]),
       .o_buf_req        (iter_exec_req),
       .i_buf_rsp        (exec_rsp),
       .o_gen_start      (iter_gen_start),

@@ -34,6 +34,7 @@ module wfec_vit_wb
   localparam int unsigned BIT_W = $clog2(AXI_DW);
 
   wb_state_e state_r;
+  logic [3:0] parity_group;
   logic launch;
   logic stream_end;
 
@@ -88,6 +89,7 @@ module wfec_vit_wb
       .o_done          (o_done),
       .o_result        (o_result),
       .o_busy          (o_busy),
+      .o_parity_group  (parity_group),
       .o_state         (state_r),
       .o_launch        (launch),
       .o_k             (k_r),
@@ -107,6 +109,10 @@ module wfec_vit_wb
       .i_out_parity    (i_out_parity),
       .o_out_flush     (o_out_flush)
   );
+
+  // the held bits carry no parity of their own
+  logic unused_parity;
+  assign unused_parity = ^parity_group;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -32,6 +32,49 @@ class wfec_tb_err_first extends wfec_tb_err_firmware;
     first_harq_then_output();
     first_watchdog();
     fast_bus();
+    first_exec_parity();
+  endtask
+
+  // A window store fails its parity check early in the first half-iteration, and the turbo
+  // unit then runs that half-iteration's address stream to its end. ABORT is written while it
+  // does. ERR_INJECT is armed once the stream runs, so the failed word is read soon after.
+  task first_exec_parity();
+    string what;
+    logic [PTR_W-1:0] ptr;
+    longint unsigned start;
+    longint unsigned found;
+    longint unsigned at;
+    what = "boundary parity error in Execute, then abort";
+    setup(3, 32'h0);
+    start = cycle;
+    post(LONG_EXEC, ptr);
+    while (wfec_tb_top.u_dut.u_iter.state_r != IT_RUN && cycle < start + WAIT_LIMIT)
+      @(posedge i_clk);
+    reg_write(REG_ERR_INJECT, 32'(GROUP_BOUNDARY));
+    found = 0;
+    while (found == 0 && cycle < start + WAIT_LIMIT) begin
+      @(posedge i_clk);
+      if (wfec_tb_top.u_dut.u_iter.state_r == IT_DRAIN &&
+          wfec_tb_top.u_dut.u_iter.err_group_r != '0)
+        found = cycle;
+    end
+    if (found == 0) begin
+      fail({what, ": no parity error found in Execute"});
+      return;
+    end
+    while (cycle < found + 200) @(posedge i_clk);
+    abort(ptr, at);
+    check(wfec_tb_top.u_dut.u_iter.state_r == IT_DRAIN, {
+          what, ": the turbo unit had ended its stream before the abort"});
+    figures.push_back($sformatf("%s: ABORT written %0d cycles after the error was found", what,
+                                at - found));
+    while (wfec_tb_top.u_dut.u_iter.state_r == IT_DRAIN) @(posedge i_clk);
+    figures.push_back($sformatf("%s: stream drained %0d cycles after the error was found", what,
+                                cycle - found));
+    wait_record(ptr, what);
+    expect_error(ptr, CODE_PARITY, GROUP_BOUNDARY, what);
+    consume(ptr);
+    recover(SMALL, what);
   endtask
 
   // error on beat 0 of the first load burst, the other bursts answered late, then ABORT

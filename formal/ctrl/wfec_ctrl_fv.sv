@@ -26,13 +26,15 @@ module wfec_ctrl_fv
     // stage units and checker
     input logic                                i_chk_done,
     input logic                                i_chk_ok,
-    input logic          [              3:0]   i_chk_detail,
+    input logic          [           3:0]      i_chk_detail,
     input logic                                i_load_done,
     input stage_result_t                       i_load_result,
-    input logic          [   EXEC_UNITS-1:0]   i_exec_done,
-    input stage_result_t [   EXEC_UNITS-1:0]   i_exec_result,
-    input logic          [     WB_UNITS-1:0]   i_wb_done,
-    input stage_result_t [     WB_UNITS-1:0]   i_wb_result,
+    input logic          [EXEC_UNITS-1:0]      i_exec_done,
+    input stage_result_t [EXEC_UNITS-1:0]      i_exec_result,
+    input logic          [EXEC_UNITS-1:0][3:0] i_exec_parity,
+    input logic          [  WB_UNITS-1:0]      i_wb_done,
+    input stage_result_t [  WB_UNITS-1:0]      i_wb_result,
+    input logic          [  WB_UNITS-1:0][3:0] i_wb_parity,
 
     // error capture of the job clients, free
     input logic       i_load_err,
@@ -125,11 +127,13 @@ module wfec_ctrl_fv
       .o_exec_flush     (exec_flush),
       .i_exec_done      (i_exec_done),
       .i_exec_result    (i_exec_result),
+      .i_exec_parity    (i_exec_parity),
       .o_wb_start       (wb_start),
       .o_wb_job         (wb_job),
       .o_wb_flush       (wb_flush),
       .i_wb_done        (i_wb_done),
       .i_wb_result      (i_wb_result),
+      .i_wb_parity      (i_wb_parity),
       .i_load_err       (i_load_err),
       .i_load_resp      (i_load_resp),
       .i_hrd_err        (i_hrd_err),
@@ -196,7 +200,7 @@ module wfec_ctrl_fv
   logic [UNITS-1:0][AGE_W-1:0] wait_r;
 
   assign start_vec = {chk_start, wb_start, exec_start, load_start};
-  assign done_vec = {i_chk_done, i_wb_done, i_exec_done, i_load_done};
+  assign done_vec  = {i_chk_done, i_wb_done, i_exec_done, i_load_done};
 
   always_comb begin
     for (int u = 0; u < UNITS; u++) begin
@@ -291,16 +295,16 @@ module wfec_ctrl_fv
   end
 
   // ring pointers as seen on the buses
-  assign in_flight = fetch_ptr_r - cpl_ptr_r;
-  assign cpl_used = cpl_ptr_r - cpl_head_r;
+  assign in_flight  = fetch_ptr_r - cpl_ptr_r;
+  assign cpl_used   = cpl_ptr_r - cpl_head_r;
   assign ring_space = cpl_used < P_W'(RING);
-  assign cpl_index = cpl_ptr_r[RING_LOG2-1:0];
+  assign cpl_index  = cpl_ptr_r[RING_LOG2-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!rst_n || wr_ring_size) begin
       fetch_ptr_r <= '0;
-      cpl_ptr_r   <= '0;
-      cpl_head_r  <= '0;
+      cpl_ptr_r <= '0;
+      cpl_head_r <= '0;
       configured_r <= rst_n;
     end else begin
       if (desc_issue) fetch_ptr_r <= fetch_ptr_r + P_W'(1);

@@ -22,6 +22,7 @@ module wfec_out_client_miter
     logic              done;
     stage_result_t     result;
     logic              busy;
+    logic [3:0]        parity_group;
     wb_state_e         state;
     logic              launch;
     logic [K_W-1:0]    k;
@@ -44,6 +45,7 @@ module wfec_out_client_miter
       .o_done          (gold.done),
       .o_result        (gold.result),
       .o_busy          (gold.busy),
+      .o_parity_group  (gold.parity_group),
       .o_state         (gold.state),
       .o_launch        (gold.launch),
       .o_k             (gold.k),
@@ -73,6 +75,7 @@ module wfec_out_client_miter
       .o_done          (mutant.done),
       .o_result        (mutant.result),
       .o_busy          (mutant.busy),
+      .o_parity_group  (mutant.parity_group),
       .o_state         (mutant.state),
       .o_launch        (mutant.launch),
       .o_k             (mutant.k),
