@@ -278,3 +278,108 @@ or in the specification, and each has the test or proof named.
        abort, one cycle before a pending one after the stop has settled.
      - ``formal/dmd_ctrl_chan``, ``dv/unit/dmd_ctrl`` (``armed_before``,
        ``disable_armed``)
+
+Stops, errors and races
+-----------------------
+
+A later review of both blocks' RTL and layout constraints worked stops, errors
+and same-cycle accesses through the design and found the faults below. Each
+was fixed in the RTL, the constraints or the specification, and each has the
+test named, which fails on the RTL before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - no.
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - A turbo job aborted while it waits for Write-back leaves its buffer
+       marked as held, and the next job is given the buffer that the job
+       ahead still writes out. The job ahead reports success with wrong
+       bytes.
+     - high
+     - The turbo unit sees every load start. A load that starts during a
+       turbo write-back marks the write-back's buffer as the held one.
+     - ``builtin_err_abort_wb_wait``, ``builtin_err_stop_wb_stall``,
+       ``builtin_err_stop_wb_late_b``
+   * - S2
+     - A load stopped by an error leaves read-modify-write entries in the
+       rate de-matcher's combining buffers, which later write into the
+       buffer half that an encoder's write-back reads.
+     - high
+     - A stop clears the combining buffers' queue before the done.
+     - ``enc_after_load_stop``, ``builtin_err_load_stop_bus``,
+       ``builtin_err_load_stop_other``
+   * - S3
+     - Demodulator: ``DESC_HEAD`` passes a slot when the read is queued, so
+       a slot rewritten while ``ARREADY`` is low is read with the new
+       descriptor and the old one is lost.
+     - high
+     - ``DESC_HEAD`` advances in the cycle after a read's last beat.
+     - ``dmd_desc_rewrite_held_read``, ``dmd_slot_rewrite`` and its three
+       variants
+   * - S4
+     - Demodulator: one long burst in flight stops the fetch at its ring
+       slot, and the bursts behind it are reported late.
+     - high
+     - Reports and ``ABORT`` name a burst by its descriptor number, and the
+       fetch never waits at a ring slot (review table row C7).
+     - ``dmd_ring_long_burst``, ``dmd_fetch_long_ring2``,
+       ``dmd_fetch_long_ring4``, ``dmd_fetch_long_mix``
+   * - S5
+     - A write error response or a failed write word does not end the job's
+       write-back. Up to 64 more bursts go out and the record comes 8,000
+       cycles after the error.
+     - medium
+     - After an error or a failed word, no new burst of the request is
+       issued, and the done follows the bursts already issued.
+     - ``builtin_err_out_stop``, ``builtin_err_out_stop_short``,
+       ``builtin_err_harq_write_stop``, ``builtin_err_out_inject_stop``,
+       ``builtin_err_write_stop_*``, ``dv/unit/dma_wr``
+   * - S6
+     - An error is taken only with the unit's done, so an ``ABORT`` or a
+       watchdog expiry before it decides the code, and the drain timer starts
+       late. Demodulator: an LLR write error waits for the request's last
+       response.
+     - medium
+     - The controller takes bus errors from the DMA's capture, and parity
+       errors of the load, Execute and write-back units, in the cycle they
+       are found. The drain timer starts at the first stop. The demodulator
+       passes every LLR burst's response on at once.
+     - ``builtin_err_first``, ``builtin_err_first_*``,
+       ``builtin_err_drain_start``, ``builtin_err_drain_timer``,
+       ``dmd_err_llr_bus_abort``, ``dmd_err_first_*``
+   * - S7
+     - A ``DESC_TAIL`` write in the cycle of a fetch decision withdraws the
+       descriptor being fetched. ``DESC_HEAD`` passes ``DESC_TAIL`` and stale
+       slots run as jobs (both blocks).
+     - high
+     - The refusal covers the decision's own cycle (the demodulator: every
+       decided read until ``DESC_HEAD`` passes it).
+     - ``builtin_err_tail_withdraw``, ``builtin_err_tail_race``,
+       ``dmd_desc_tail_meets_fetch``, ``dmd_withdraw_queue``,
+       ``dmd_withdraw_ring_full``
+   * - S8
+     - A stop as the rate de-matcher leaves its drain gives two load dones.
+       A stop cuts the Viterbi best-state search, which its assertion did not
+       allow. The front end's lane assertion did not count a channel in the
+       cycle of its disable.
+     - low
+     - The pending done is dropped. The assertions allow a stopped search
+       and count a channel in the cycle of its disable.
+     - ``builtin_err_abort_load_end``, ``builtin_err_drain_stop``,
+       ``builtin_err_vit_stop``, ``builtin_err_search_stop``,
+       ``dmd_disable_pulses``, ``dmd_enable_fall_r4``, ``_r8``, ``_r12``
+   * - S9
+     - Layout parts were timed with the same port delays on every port, so
+       each part could pass while a path through two or three parts failed.
+       No output load, input drive or clock uncertainty was set.
+     - medium
+     - Ports between parts split the period, outputs between parts come from
+       registers of their own part, and the integration's load, drive and
+       uncertainty are set (``syn/README.md``).
+     - ``make pnr`` (not yet run on this RTL, see the README's known issues)
