@@ -306,6 +306,18 @@ is a known data corruption or hang.
   cycles on its limit, partly from a four-cycle LLR prologue in every pass.
 - The cycle count in the completion record is informative and is not compared
   with any reference.
+- Parity errors of the Viterbi unit and of the encoders are still taken with
+  the unit's done, which comes one or two cycles after the error, so an
+  `ABORT` or a watchdog expiry in those cycles decides the code. A parity
+  error of the turbo unit's hard-decision write-back (group 6) is taken when
+  found, but no test shows a stop inside that window.
+- The AXI memory model accepts write data before the write address, so a test
+  that holds only `AWREADY` does not stall the engine's write data.
+- The gate-level wrapper of `make gls` has no stand-in for the names that the
+  error tests read inside `wfec_vit` (`u_metric`), and `make gls` runs only
+  `tc_k40` and `cc_k40`.
+- A halt's flush reaches the units one cycle after the halt's cause, so a job
+  that gets no record can issue one more burst.
 
 Demodulator:
 
@@ -392,6 +404,16 @@ Demodulator:
   buffer's history a waiting deadline lies within 512 samples at R = 256
   (131,072 cycles) of the present, so the cycle cannot arise, but that is an
   argument, not a proof, and the specification's bound is not yet tightened.
+- The `DESC_TAIL` check takes the fetch decision of its own cycle into
+  `o_pslverr` without a register, a path from the fetch state to an APB port
+  that has not been timed.
+- The coverage monitor of the top-level testbench and the block model's
+  report check match a report to the descriptor last read from its ring slot.
+  When a slot is read again while its earlier burst is in flight, a coverage
+  sample can go to the wrong burst. Pass and fail do not depend on it, and the
+  case builder matches by descriptor number.
+- `make coverage` runs the demodulator's cases with seed 1 whatever its
+  `--seed`.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
   overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
   inputs of the burst-level run or accepted as any outcome the specification
