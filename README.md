@@ -407,11 +407,11 @@ Demodulator:
 - The `DESC_TAIL` check takes the fetch decision of its own cycle into
   `o_pslverr` without a register, a path from the fetch state to an APB port
   that has not been timed.
-- The coverage monitor of the top-level testbench and the block model's
-  report check match a report to the descriptor last read from its ring slot.
-  When a slot is read again while its earlier burst is in flight, a coverage
-  sample can go to the wrong burst. Pass and fail do not depend on it, and the
-  case builder matches by descriptor number.
+- The coverage monitor of the top-level testbench matches a report to the
+  descriptor last read from its ring slot, and the block model's report check
+  matches reports by ring index. Both hold only while no two bursts in flight
+  share a slot. Otherwise a coverage sample can go to the wrong burst. The
+  case builder, which decides pass and fail, matches by descriptor number.
 - `make coverage` runs the demodulator's cases with seed 1 whatever its
   `--seed`.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
