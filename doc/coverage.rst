@@ -191,9 +191,8 @@ Results
 -------
 
 The figures below are from the ``make coverage`` step of one ``.ci/run`` on
-this tree, on a machine shared with a second CI run and two layout runs, in
-1,216 s. Every run passed and left data, and all 191 functional points were
-hit (142 of the engine, 49 of the demodulator). The figures change with the
+this tree, in 554 s. Every run passed and left data, and all 191 functional
+points were hit (142 of the engine, 49 of the demodulator). The figures change with the
 RTL and the tests, so the printout of the latest run is the reference.
 
 ============================  =====  ======  ========  ========
@@ -202,21 +201,22 @@ file                          lines  line %  branches  branch %
 ``wfec_arp.sv``                 180   100.0        38     100.0
 ``wfec_ctrl_admit.sv``          195   100.0        38      97.4
 ``wfec_ctrl_cpl.sv``             60   100.0        24      91.7
+``wfec_ctrl_err.sv``             30   100.0        14     100.0
 ``wfec_ctrl_fetch.sv``          101   100.0        26     100.0
 ``wfec_ctrl_halt.sv``            29   100.0        12     100.0
-``wfec_ctrl_regs.sv``           125   100.0        32     100.0
-``wfec_ctrl_seq.sv``            213   100.0        60      98.3
-``wfec_dma.sv``                   3   100.0         2     100.0
+``wfec_ctrl_regs.sv``           127   100.0        32     100.0
+``wfec_ctrl_seq.sv``            271    99.3        78      94.9
+``wfec_dma.sv``                  11   100.0         6     100.0
 ``wfec_dma_addr.sv``             24   100.0        10     100.0
 ``wfec_dma_fifo.sv``              6   100.0         0         -
 ``wfec_dma_rd.sv``               16   100.0         6     100.0
 ``wfec_dma_rdc.sv``              57   100.0        24     100.0
 ``wfec_dma_split.sv``            18   100.0        10     100.0
 ``wfec_dma_wr.sv``               21   100.0        12     100.0
-``wfec_dma_wrc.sv``              68   100.0        22     100.0
+``wfec_dma_wrc.sv``              71   100.0        22     100.0
 ``wfec_dmd_acq.sv``              97   100.0        40     100.0
 ``wfec_dmd_acq_cordic.sv``       46   100.0        22     100.0
-``wfec_dmd_acq_corr.sv``        211   100.0        58      98.3
+``wfec_dmd_acq_corr.sv``        211   100.0        58     100.0
 ``wfec_dmd_acq_est.sv``         345    99.4        70      95.7
 ``wfec_dmd_acq_sched.sv``        19   100.0         8     100.0
 ``wfec_dmd_car_fit.sv``         303    94.4        62      96.8
@@ -224,55 +224,55 @@ file                          lines  line %  branches  branch %
 ``wfec_dmd_car_out.sv``         177   100.0        30      93.3
 ``wfec_dmd_car_sin.sv``         263   100.0         4     100.0
 ``wfec_dmd_ctrl.sv``             14   100.0         2     100.0
-``wfec_dmd_ctrl_chan.sv``       145    99.3        74      97.3
+``wfec_dmd_ctrl_chan.sv``       145    99.3        74      98.6
 ``wfec_dmd_ctrl_conv.sv``        80   100.0        14      92.9
-``wfec_dmd_ctrl_fetch.sv``      243    98.8        76      96.1
+``wfec_dmd_ctrl_fetch.sv``      254    98.8        78      96.2
 ``wfec_dmd_ctrl_halt.sv``        38   100.0         6     100.0
 ``wfec_dmd_ctrl_regs.sv``       229    99.1        36      91.7
-``wfec_dmd_ctrl_rpt.sv``        104   100.0        30     100.0
+``wfec_dmd_ctrl_rpt.sv``        105   100.0        30     100.0
 ``wfec_dmd_ddc.sv``              50   100.0        14     100.0
 ``wfec_dmd_ddc_lane.sv``        132    97.0        32      87.5
 ``wfec_dmd_ddc_load.sv``        255   100.0         0         -
 ``wfec_dmd_ddc_sine.sv``        258   100.0         0         -
 ``wfec_dmd_demap.sv``           180   100.0        48      95.8
 ``wfec_dmd_dma_rd.sv``           11   100.0         6     100.0
-``wfec_dmd_dma_wr.sv``           79   100.0        28     100.0
+``wfec_dmd_dma_wr.sv``           80   100.0        28     100.0
 ``wfec_dmd_mf.sv``              160    98.8        44      95.5
 ``wfec_dmd_sbuf.sv``             67   100.0        32     100.0
 ``wfec_dmd_trk.sv``             167   100.0        40     100.0
 ``wfec_dmd_trk_fetch.sv``        80   100.0        18     100.0
 ``wfec_dmd_trk_interp.sv``       96   100.0        14      85.7
 ``wfec_dmd_trk_loop.sv``        108   100.0        28      89.3
-``wfec_enc.sv``                 246    98.4        94      93.6
+``wfec_enc.sv``                 246    99.2        94      94.7
 ``wfec_enc_circ.sv``             51   100.0         0         -
 ``wfec_enc_trellis.sv``          64   100.0        12     100.0
 ``wfec_fifo.sv``                 25   100.0        16     100.0
 ``wfec_fifo_ram.sv``             60   100.0        22     100.0
-``wfec_iter.sv``                139   100.0        52     100.0
+``wfec_iter.sv``                141   100.0        54     100.0
 ``wfec_iter_crc.sv``            111   100.0        40      97.5
 ``wfec_iter_pack.sv``            79   100.0        24     100.0
-``wfec_iter_step.sv``            71   100.0        22     100.0
-``wfec_llr_buf.sv``              53   100.0         4     100.0
-``wfec_out_client.sv``           69   100.0        30     100.0
+``wfec_iter_step.sv``            73   100.0        22     100.0
+``wfec_llr_buf.sv``              58   100.0         6     100.0
+``wfec_out_client.sv``           70   100.0        32     100.0
 ``wfec_ram_2p.sv``                6   100.0         4     100.0
 ``wfec_ram_sp.sv``                6   100.0         4     100.0
 ``wfec_ram_tile.sv``             10   100.0         2     100.0
-``wfec_ratedm.sv``              161    98.1        60      98.3
+``wfec_ratedm.sv``              162   100.0        60      98.3
 ``wfec_ratedm_client.sv``        31   100.0        18     100.0
 ``wfec_ratedm_grp.sv``           30   100.0         8     100.0
-``wfec_ratedm_out.sv``          162    98.8        74      98.6
+``wfec_ratedm_out.sv``          162   100.0        74     100.0
 ``wfec_ratedm_raw.sv``           72   100.0        26     100.0
 ``wfec_ratedm_read.sv``         171   100.0        62     100.0
 ``wfec_ratedm_trk.sv``          168   100.0        40     100.0
-``wfec_ratedm_wcb.sv``           81   100.0        22     100.0
-``wfec_siso.sv``                145   100.0        56     100.0
+``wfec_ratedm_wcb.sv``           84   100.0        20     100.0
+``wfec_siso.sv``                148   100.0        58     100.0
 ``wfec_siso_acs.sv``             28   100.0         4     100.0
 ``wfec_siso_extr.sv``            66   100.0         8     100.0
-``wfec_vit.sv``                 181   100.0        74     100.0
+``wfec_vit.sv``                 190   100.0        76     100.0
 ``wfec_vit_acs.sv``              83    98.8        26      96.2
 ``wfec_vit_best.sv``             43   100.0        12     100.0
 ``wfec_vit_wb.sv``               18   100.0         8     100.0
-total                          7721    99.5      2018      97.8
+total                          7861    99.5      2064      97.9
 ============================  =====  ======  ========  ========
 
 The two designs separately:
@@ -280,8 +280,8 @@ The two designs separately:
 ==============  ======================  ======================
 design          lines                   branch arms
 ==============  ======================  ======================
-engine          3,536 of 3,546, 99.7 %  1,126 of 1,140, 98.8 %
-demodulator     4,144 of 4,175, 99.3 %  848 of 878, 96.6 %
+engine          3,668 of 3,673, 99.9 %  1,169 of 1,184, 98.7 %
+demodulator     4,157 of 4,188, 99.3 %  852 of 880, 96.8 %
 ==============  ======================  ======================
 
 The demodulator's files are those named ``wfec_dmd_*``. The RAM wrappers, FIFOs
@@ -296,7 +296,7 @@ testbenches' data files of the same run. The cases add the whole of
 contains, and the rest of the controller's register, fetch, channel, halt and
 report code.
 
-Every one of the 189 functional points was hit: 142 of the engine and 47 of
+Every one of the 191 functional points was hit: 142 of the engine and 49 of
 the demodulator, all of the latter in ``dv/dmd_tb/wfec_dmd_tb_cover.sv``. The
 demodulator's RTL contains no ``cover property`` or covergroup.
 
@@ -305,11 +305,11 @@ The lines that never ran are these:
 ==============================  ==============================================
 file                            code that never ran
 ==============================  ==============================================
-``wfec_enc.sv``                 a stop of an encode job, and an LLR parity
-                                error that ends it
-``wfec_ratedm.sv``              an LLR parity error at a stop
-``wfec_ratedm_out.sv``          an LLR parity error on an output chunk at a
-                                stop
+``wfec_ctrl_seq.sv``            a failed write word that replaces the bus
+                                error of its own request, which needs the
+                                word to fail in a burst issued before the
+                                error response arrived
+``wfec_enc.sv``                 an LLR parity error that ends an encode job
 ``wfec_vit_acs.sv``             the turnover bypass from the ACS outputs into
                                 the first group's metrics, which only a last
                                 group that produces first-group states needs;
