@@ -172,7 +172,7 @@ issues.
 | recovery after an error or abort, to the completion write | within 2,000 cycles | 106 cycles at most at read and write latency 1 (a watchdog expiry in Execute, an abort in Execute behind a job) over descriptor, load and output bus errors, the watchdog in each step and aborts. A write-back ended by its first error takes 22 cycles at write latency 10 (output of 7 and of 64 bursts), 39 (HARQ write-back at K = 6144), 46 (group 9 on the first output word), and 539 at write latency 400 with a second output burst in flight. Each figure runs from the error response, the first beat without strobes, the watchdog expiry or the `ABORT` write (or from the record ahead, if later) to the B handshake of the job's record | `make test` (`builtin_err_*`) |
 | K = 512 convolutional job, four passes, Execute step | within 8,804 cycles | 8,756 cycles | `make test` (Viterbi unit testbench) |
 | TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles (7,025 before the LLR buffer's load port register) | `make test` (`enc_k6144_alone`) |
-| line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 97.8 % of branch arms (engine 99.7 % and 98.8 %, demodulator 99.3 % and 96.6 %), 191 of 191 functional points hit (142 of the engine, 49 of the demodulator); the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
+| line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 97.9 % of branch arms (engine 99.9 % and 98.7 %, demodulator 99.3 % and 96.8 %), 191 of 191 functional points hit (142 of the engine, 49 of the demodulator); the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
 | mutants, every unit of both blocks | each killed, proved equivalent or waived (at most two waived) | engine: 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived; demodulator: 38 rows (m38 to m77 without m46 and m51), 37 killed and m77 proved equivalent, none waived, in 795 s on two jobs with the nine demodulator units named in `MUTANT_UNITS`. m46 and m51 left the table with their lines, m46 when the write response's unread last flag was removed and m51 when the DMA's write side was rebuilt on the engine's split and address modules, and m74 and m75 are the DMA's share drawn again from the new files. m56 to m73, m76 and m77 are edge mutants (comparison boundary, rounding offset, limit, sign, order and index faults), two or three for each unit. The 22 rows from m56 on took 695 s of mutant time (2 to 71 s each). m38 first survived and is killed by `dmd_eight_channels`. m57, m58, m66, m67, m72, m75 and m76 first survived. They are killed by `dmd_late` (the late counter read), by the carrier unit test's low Es/N0 run with look-ahead pilot blocks, by two directed acquisition bursts (a timing quotient that divides exactly, a phase product on half an LSB), by the front-end case `mf_saturate`, by `dmd_history_mix` and by the new case `dmd_desc_reads_ahead` (two descriptor reads outstanding). m77 first survived every top-level case, and `formal/dmd_dma_wr` proves that the count term it changes never decides the write hold | `make mutants` |
 | CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | this tree, in a clean clone with an empty HOME, beside a second CI run pinned to two cores (stopped in its mutants) and two layout runs, so slower than on a free machine: lint 22 s, test 366 s, elab 37 s, ram-map 155 s, coverage 1,216 s, mutants 3,224 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 4,595 s beside them (its `wfec_dmd_ctrl_chan` bounded proof took about 75 minutes of that at a fifth of a core), 5,024 s in all, every target passed | `.ci/run` |
 | CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | not measured whole on this tree. On a tree of this session before the demodulator fault fixes: lint 6 s, test 317 s, elab 37 s, ram-map 154 s, coverage 637 s, formal without `bmc4` 438 s beside them, mutants 1,649 s (52 rows, run again alone after the first run stopped on a table fault), 2,800 s (47 minutes) in all; its test target failed on three model self-tests since fixed. On this tree, beside the 8-core run and the layouts, the pinned run reached lint 11 s, test 384 s, elab 40 s, ram-map 239 s and coverage 1,684 s before it was stopped in its mutants to free the machine | `.ci/run` |
