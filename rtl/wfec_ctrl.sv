@@ -543,6 +543,35 @@ module wfec_ctrl
   a_job_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_age_r < AGE_W'(JOB_BOUND));
 
+  // The controller takes write-back errors as they are found, so a decoder's write-back result
+  // at its done is checked against them: a bus error reports the response that the DMA
+  // captured for the output, and a parity group reported early is reported again.
+  logic [WB_UNITS-1:0] wb_parity_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_parity_seen_r <= '0;
+    end else begin
+      for (int u = 0; u < WB_UNITS; u++) begin
+        if (i_wb_done[u]) wb_parity_seen_r[u] <= 1'b0;
+        else if (i_wb_parity[u] != '0) wb_parity_seen_r[u] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar u = 0; u < WB_UNITS; u++) begin : g_wb_check
+    if (u != WB_RATEDM) begin : g_decoder
+      a_wb_bus_detail :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       i_wb_done[u] && i_wb_result[u].err == ERR_BUS |->
+                       i_out_err && i_wb_result[u].err_detail == {2'b00, i_out_resp, CLI_OUT});
+    end
+    a_wb_parity_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_wb_done[u] && (wb_parity_seen_r[u] || i_wb_parity[u] != '0) |->
+                     i_wb_result[u].err == ERR_PARITY);
+  end
+
   c_abort_miss :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) abort_miss);
   c_abort_done :
