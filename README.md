@@ -174,7 +174,7 @@ issues.
 | TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles (7,025 before the LLR buffer's load port register) | `make test` (`enc_k6144_alone`) |
 | line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 97.9 % of branch arms (engine 99.9 % and 98.7 %, demodulator 99.3 % and 96.8 %), 191 of 191 functional points hit (142 of the engine, 49 of the demodulator); the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
 | mutants, every unit of both blocks | each killed, proved equivalent or waived (at most two waived) | engine: 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived. m05 and m16 (`wfec_out_client`) first survived this tree's controller, which takes write-back errors as they are found, and are killed by its assertions that check a decoder's write-back result at its done against the bus error the DMA captured and the parity group reported early; demodulator: 38 rows (m38 to m77 without m46 and m51), 37 killed and m77 proved equivalent, none waived, in 795 s on two jobs with the nine demodulator units named in `MUTANT_UNITS`. m46 and m51 left the table with their lines, m46 when the write response's unread last flag was removed and m51 when the DMA's write side was rebuilt on the engine's split and address modules, and m74 and m75 are the DMA's share drawn again from the new files. m56 to m73, m76 and m77 are edge mutants (comparison boundary, rounding offset, limit, sign, order and index faults), two or three for each unit. The 22 rows from m56 on took 695 s of mutant time (2 to 71 s each). m38 first survived and is killed by `dmd_eight_channels`. m57, m58, m66, m67, m72, m75 and m76 first survived. They are killed by `dmd_late` (the late counter read), by the carrier unit test's low Es/N0 run with look-ahead pilot blocks, by two directed acquisition bursts (a timing quotient that divides exactly, a phase product on half an LSB), by the front-end case `mf_saturate`, by `dmd_history_mix` and by the new case `dmd_desc_reads_ahead` (two descriptor reads outstanding). m77 first survived every top-level case, and `formal/dmd_dma_wr` proves that the count term it changes never decides the write hold | `make mutants` |
-| CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | on this tree before the two assertions that kill m05 and m16, in a clean clone with an empty HOME and no other run beside it: lint 14 s, test 248 s, elab 46 s, ram-map 104 s, coverage 554 s, mutants 2,204 s (74 rows: 66 killed, 4 proved equivalent, 2 waived, m05 and m16 survived), formal 2,862 s beside them, 3,174 s in all; every target but mutants passed. The two rows alone then ran killed (`make mutants` with `--ids m05 m16`) | `.ci/run` |
+| CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | this tree, in a clean clone with an empty HOME and no layout beside it: lint 13 s, test 305 s, elab 57 s, ram-map 117 s, coverage 625 s, mutants 1,904 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 2,646 s beside them, 3,024 s in all, every target passed | `.ci/run` |
 | CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | not measured on this tree. On an earlier tree the run reached lint, test, elab, ram-map and coverage in 2,358 s beside other runs; the proofs of this tree took 2,862 s of wall time beside the other targets on eight cores | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | this RTL synthesized: 342,040 cells, 9.98 mm2, +2.457 ns on the synthesized netlist; its global placement was stopped unfinished after about an hour on three threads, so there is no placed figure for it. Earlier, the release RTL synthesized: 343,197 cells, 9.95 mm2, 82 SRAM macros. Placed run, on the RTL before the Viterbi group select and the DMA write-buffer parity: +2.618 ns on the synthesized netlist, -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf` (-5.183 ns), then `wfec_vit` (-1.502 ns, before its change), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns); every other unit +0.36 ns or better | `make synth` |
 | layout per part, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not met: no part laid out on this RTL with the present constraints. `wfec_siso` with an earlier form of the part budget stopped at global routing (GRT-0116, congestion after 5,091 hold cells), -2.05 ns setup after clock-tree synthesis; see known issues | `make pnr` |
