@@ -116,7 +116,14 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
+# wfec_siso's SRAM macros bring every pin out along one long edge, and the macro placer stacks
+# them, so the halo between two stacked macros carries their pins' nets out. With 20 um the
+# global router left overflow in those channels.
+ifeq ($(WFEC_PNR),siso)
+export MACRO_PLACE_HALO = 20 50
+else
 export MACRO_PLACE_HALO = 20 20
+endif
 export PDN_TCL = $(WFEC_ROOT)/syn/pdn.tcl
 
 # Setup repair at the floorplan times unplaced, unbuffered nets with wire load models. On
