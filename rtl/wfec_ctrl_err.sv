@@ -87,6 +87,8 @@ module wfec_ctrl_err
   // an error capture holds an error response
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_r[LOAD] |-> resp_r[LOAD][1]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_r[OUT] |-> resp_r[OUT][1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_r[HRD] |-> resp_r[HRD][1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_r[HWR] |-> resp_r[HWR][1]);
 `endif
 
 endmodule
