@@ -135,11 +135,12 @@ error response and a failed write word reach ``wfec_ctrl_seq`` from the DMA's
 error capture one cycle after the DMA records them, and are charged to the job
 in the Load or Write-back step. The parity errors that the rate de-matcher finds
 in its load or its write-back are taken from its result while the step runs.
-The turbo unit runs its address stream to its end after a parity error, so it
-shows the failed RAM group on a registered port while that stream drains, and
-its hard-decision write-back shows group 6 in the same way until its done. Both
-are taken in the cycle they appear. The Viterbi unit and the encoder end at once
-on a parity error, so theirs arrive with the done one or two cycles later. The
+The Execute units show the failed RAM group on a port decided by their own
+registers, and the controller takes it in the cycle it appears. The Viterbi unit
+and the encoder show it in the cycle they find the error, one and two cycles
+ahead of their done. The turbo unit runs its address stream to its end after a
+parity error and shows the group while that stream drains, and its
+hard-decision write-back shows group 6 in the same way until its done. The
 first error sets the code and
 starts the drain timer, and a later error, abort or watchdog expiry changes
 nothing. The one exception follows the specification: a failed write word

@@ -352,6 +352,8 @@ test named, which fails on the RTL before the fix.
        passes every LLR burst's response on at once.
      - ``builtin_err_first``, ``builtin_err_first_*``,
        ``builtin_err_drain_start``, ``builtin_err_drain_timer``,
+       ``builtin_err_vit_parity_stop``, ``builtin_err_enc_parity_stop``,
+       ``builtin_err_hard_parity_stop``,
        ``dmd_err_llr_bus_abort``, ``dmd_err_first_*``
    * - S7
      - A ``DESC_TAIL`` write in the cycle of a fetch decision withdraws the

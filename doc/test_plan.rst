@@ -199,6 +199,17 @@ test                              what it exercises
 ``builtin_err_search_stop``       an ``ABORT`` and the watchdog swept over the end of
                                   the first Viterbi pass of a block whose best state
                                   does not bite
+``builtin_err_vit_parity_stop``   a survivor word of the last Viterbi pass injected
+                                  with group 7, then an ``ABORT`` and, separately,
+                                  the watchdog taken in the cycle the traceback
+                                  finds it and in each of the next two cycles, with
+                                  code 2, no halt and an exact next job
+``builtin_err_enc_parity_stop``   the same for a TC_ENC job with group 3 injected
+                                  by its interleaved copy and found by its first run
+``builtin_err_hard_parity_stop``  an ``ABORT`` taken from two cycles before to two
+                                  cycles after the turbo write-back finds a planted
+                                  hard-decision error (code 5 before, code 2 with
+                                  group 6 from then on)
 ``tb_selftest``                   the AXI model and scoreboard catch planted faults
 ================================  ===================================================
 

@@ -51,7 +51,8 @@ ERROR_TESTS = ['builtin_err_bus', 'builtin_err_illegal', 'builtin_err_parity',
                'builtin_err_out_inject_stop', 'builtin_err_harq_write_stop',
                'builtin_err_abort_wb_wait', 'builtin_err_abort_load_end',
                'builtin_err_first', 'builtin_err_drain_start', 'builtin_err_vit_stop',
-               'builtin_err_tail_withdraw']
+               'builtin_err_tail_withdraw', 'builtin_err_vit_parity_stop',
+               'builtin_err_enc_parity_stop', 'builtin_err_hard_parity_stop']
 ERROR_CATALOG = 'err_jobs'
 
 # stops and write errors, with their jobs from this case

@@ -572,6 +572,34 @@ module wfec_ctrl
                      i_wb_result[u].err == ERR_PARITY);
   end
 
+  // an Execute unit's parity group reported early is reported again at its done
+  logic [EXEC_UNITS-1:0] exec_parity_seen_r;
+  logic [EXEC_UNITS-1:0][3:0] exec_group_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exec_parity_seen_r <= '0;
+      exec_group_r <= '0;
+    end else begin
+      for (int u = 0; u < EXEC_UNITS; u++) begin
+        if (i_exec_done[u]) begin
+          exec_parity_seen_r[u] <= 1'b0;
+        end else if (i_exec_parity[u] != '0 && !exec_parity_seen_r[u]) begin
+          exec_parity_seen_r[u] <= 1'b1;
+          exec_group_r[u] <= i_exec_parity[u];
+        end
+      end
+    end
+  end
+
+  for (genvar u = 0; u < EXEC_UNITS; u++) begin : g_exec_check
+    a_exec_parity_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_exec_done[u] && exec_parity_seen_r[u] |->
+                     i_exec_result[u].err == ERR_PARITY &&
+                     i_exec_result[u].err_detail == 8'(exec_group_r[u]));
+  end
+
   c_abort_miss :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) abort_miss);
   c_abort_done :

@@ -5,11 +5,12 @@ module wfec_enc
     input logic i_rst_n,
 
     // execute step
-    input  logic          i_start,
-    input  job_t          i_job,
-    input  logic          i_flush,
-    output logic          o_done,
-    output stage_result_t o_result,
+    input  logic                i_start,
+    input  job_t                i_job,
+    input  logic                i_flush,
+    output logic                o_done,
+    output stage_result_t       o_result,
+    output logic          [3:0] o_parity_group,
 
     // llr buffer, execute side
     output llr_port_req_t o_buf_req,
@@ -441,7 +442,7 @@ module wfec_enc
     endcase
     if (stop_now) begin
       state_nxt = ENC_DONE;
-      if (!i_flush && err_r == ERR_NONE) begin
+      if (fault && err_r == ERR_NONE) begin
         err_nxt        = ERR_PARITY;
         err_detail_nxt = 8'(sys_err_r ? GRP_LLR_SYS : GRP_LLR_P2);
       end
@@ -479,6 +480,10 @@ module wfec_enc
     o_result.err = err_r;
     o_result.err_detail = err_detail_r;
   end
+
+  // The group is shown in the cycle the error is found, two cycles ahead of the done, so that
+  // the controller takes it before an abort or a watchdog expiry of those cycles.
+  assign o_parity_group = fault ? 4'(sys_err_r ? GRP_LLR_SYS : GRP_LLR_P2) : '0;
 
   logic unused_inputs;
   assign unused_inputs = ^{i_job, stage_r.copy_entry, stage_r.copy_bank};

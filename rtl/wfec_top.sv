@@ -449,9 +449,8 @@ module wfec_top
       .o_inject_taken(inject_siso)
   );
 
-  // The Viterbi unit and the encoder end at once on a parity error, so their results carry it.
-  assign exec_parity[EXEC_VIT] = '0;
-  assign exec_parity[EXEC_ENC] = '0;
+  // The Viterbi write-back reads no RAM of its own, and the rate de-matcher's parity errors
+  // are taken from its result while it runs.
   assign wb_parity[WB_VIT] = '0;
   assign wb_parity[WB_RATEDM] = '0;
 
@@ -519,6 +518,7 @@ module wfec_top
       .i_flush          (exec_flush),
       .o_done           (exec_done[EXEC_ENC]),
       .o_result         (exec_result[EXEC_ENC]),
+      .o_parity_group   (exec_parity[EXEC_ENC]),
       .o_buf_req        (enc_exec_req),
       .i_buf_rsp        (exec_rsp),
       .o_gen_start      (enc_gen_start),
@@ -552,6 +552,7 @@ module wfec_top
       .i_flush         (exec_flush),
       .o_done          (exec_done[EXEC_VIT]),
       .o_result        (exec_result[EXEC_VIT]),
+      .o_parity_group  (exec_parity[EXEC_VIT]),
       .i_wb_start      (wb_start[WB_VIT]),
       .i_wb_job        (wb_job),
       .i_wb_flush      (wb_flush),

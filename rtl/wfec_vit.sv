@@ -5,11 +5,12 @@ module wfec_vit
     input logic i_rst_n,
 
     // execute step
-    input  logic          i_start,
-    input  job_t          i_job,
-    input  logic          i_flush,
-    output logic          o_done,
-    output stage_result_t o_result,
+    input  logic                i_start,
+    input  job_t                i_job,
+    input  logic                i_flush,
+    output logic                o_done,
+    output stage_result_t       o_result,
+    output logic          [3:0] o_parity_group,
 
     // write-back step
     input  logic          i_wb_start,
@@ -508,8 +509,12 @@ module wfec_vit
       .o_out_flush     (o_out_flush)
   );
 
-  assign o_done   = (state_r == VIT_DONE);
+  assign o_done = (state_r == VIT_DONE);
   assign o_result = o_done ? result_r : '0;
+
+  // The group is shown in the cycle the error is found, ahead of the done, so that the
+  // controller takes it before an abort or a watchdog expiry of the next cycle.
+  assign o_parity_group = !fault ? '0 : llr_err ? llr_err_group : 4'(GRP_SURVIVOR);
 
   logic unused_inputs;
   assign unused_inputs = ^i_job;

@@ -85,6 +85,28 @@ module wfec_tb_err
     search_prev <= wfec_tb_top.u_dut.u_vit.u_metric.i_search;
   end
 
+  // first cycle of a parity error found by the Viterbi unit, the encoder and the turbo
+  // write-back, the job's watchdog count then, and the cycle the controller takes an ABORT
+  longint unsigned vit_found = 0;
+  longint unsigned enc_found = 0;
+  longint unsigned hard_found = 0;
+  logic [31:0] found_count = '0;
+  longint unsigned abort_taken = 0;
+  always @(posedge i_clk) begin
+    if (wfec_tb_top.u_dut.u_vit.fault && vit_found == 0) begin
+      vit_found = cycle;
+      found_count =
+          wfec_tb_top.u_dut.u_ctrl.u_seq.count_r[wfec_tb_top.u_dut.u_ctrl.u_seq.exec_half_r];
+    end
+    if (wfec_tb_top.u_dut.u_enc.fault && enc_found == 0) begin
+      enc_found = cycle;
+      found_count =
+          wfec_tb_top.u_dut.u_ctrl.u_seq.count_r[wfec_tb_top.u_dut.u_ctrl.u_seq.exec_half_r];
+    end
+    if (wfec_tb_top.u_dut.u_iter.o_wb_parity_group != '0 && hard_found == 0) hard_found = cycle;
+    if (wfec_tb_top.u_dut.u_ctrl.wr_abort) abort_taken = cycle;
+  end
+
   `include "wfec_tb_err_firmware.svh"
   `include "wfec_tb_err_faults.svh"
   `include "wfec_tb_err_aborts.svh"
@@ -114,6 +136,7 @@ module wfec_tb_err
     return 1'b0;
   endfunction
   `include "wfec_tb_err_first.svh"
+  `include "wfec_tb_err_found.svh"
 
   task automatic run(string name);
     wfec_tb_err_faults faults;
@@ -122,12 +145,14 @@ module wfec_tb_err
     wfec_tb_err_stops  stops;
     wfec_tb_err_writes writes;
     wfec_tb_err_first  first;
+    wfec_tb_err_found  found;
     faults = new;
     first  = new;
     aborts = new;
     halts  = new;
     stops  = new;
     writes = new;
+    found  = new;
 
     // tests of stops and write errors take their jobs from the catalogue err_stops
     if (stops_test(name)) begin
@@ -185,6 +210,9 @@ module wfec_tb_err
       "builtin_err_drain_start":     first.test_drain_start();
       "builtin_err_vit_stop":        first.test_vit_stop();
       "builtin_err_tail_withdraw":   first.test_tail_withdraw();
+      "builtin_err_vit_parity_stop": found.test_vit_parity_stop();
+      "builtin_err_enc_parity_stop": found.test_enc_parity_stop();
+      "builtin_err_hard_parity_stop": found.test_hard_parity_stop();
       default: begin
         fail($sformatf("unknown test %s", name));
         return;

@@ -168,22 +168,6 @@ class wfec_tb_err_faults extends wfec_tb_err_firmware;
     end
   endtask
 
-  // a soft error in the held hard decisions after the final CRC pass, which ERR_INJECT
-  // cannot reach, is planted through the RAM model and must end the write-back
-  task flip_held(int unsigned words);
-    int unsigned held;
-    held = int'(wfec_tb_top.u_dut.u_iter.held_r);
-    for (int unsigned word = 0; word < words; word++) begin
-      for (int unsigned unit = 0; unit < WORD_ENTRIES; unit++) begin
-        unique case (held)
-          0: wfec_tb_top.u_dut.u_iter.g_hd[0].u_hd_ram.g_flops.mem[word][unit][LANES] ^= 1'b1;
-          1: wfec_tb_top.u_dut.u_iter.g_hd[1].u_hd_ram.g_flops.mem[word][unit][LANES] ^= 1'b1;
-          default: wfec_tb_top.u_dut.u_iter.g_hd[2].u_hd_ram.g_flops.mem[word][unit][LANES] ^= 1'b1;
-        endcase
-      end
-    end
-  endtask
-
   task test_held_parity();
     logic [PTR_W-1:0] ptr;
     string what;

@@ -113,6 +113,7 @@ module wfec_enc_fv
       .i_flush          (1'b0),
       .o_done           (done),
       .o_result         (result),
+      .o_parity_group   (),
       .o_buf_req        (exec_req),
       .i_buf_rsp        (exec_rsp),
       .o_gen_start      (gen_start),

@@ -41,6 +41,7 @@ module tb_wfec_vit;
   logic out_flush;
   ram_group_e inject_group;
   logic inject_taken;
+  logic [3:0] parity_group;
 
   wfec_vit dut (
       .i_clk           (clk),
@@ -50,6 +51,7 @@ module tb_wfec_vit;
       .i_flush         (flush),
       .o_done          (done),
       .o_result        (result),
+      .o_parity_group  (parity_group),
       .i_wb_start      (wb_start),
       .i_wb_job        (wb_job),
       .i_wb_flush      (wb_flush),
@@ -379,6 +381,21 @@ module tb_wfec_vit;
         fail("output client driven while idle");
       if (!done && result != '0) fail("result without done");
       if (!wb_done && wb_result != '0) fail("write-back result without done");
+    end
+  end
+
+  // a parity error is shown in the cycle ahead of the done that reports it
+  logic [3:0] group_prev = '0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (done && result.err == ERR_PARITY && 32'(group_prev) != 32'(result.err_detail))
+        fail($sformatf("parity group %0d ahead of the done, detail %0d", group_prev,
+                       result.err_detail));
+      if (done && result.err != ERR_PARITY && group_prev != '0)
+        fail($sformatf("parity group %0d ahead of a done without a parity error", group_prev));
+      if (parity_group != '0 && !exec_active) fail("parity group while idle");
+      if (parity_group != '0 && done) fail("parity group with the done");
+      group_prev = parity_group;
     end
   end
 

@@ -306,16 +306,12 @@ is a known data corruption or hang.
   cycles on its limit, partly from a four-cycle LLR prologue in every pass.
 - The cycle count in the completion record is informative and is not compared
   with any reference.
-- Parity errors of the Viterbi unit and of the encoders are still taken with
-  the unit's done, which comes one or two cycles after the error, so an
-  `ABORT` or a watchdog expiry in those cycles decides the code. A parity
-  error of the turbo unit's hard-decision write-back (group 6) is taken when
-  found, but no test shows a stop inside that window.
 - The AXI memory model accepts write data before the write address, so a test
   that holds only `AWREADY` does not stall the engine's write data.
 - The gate-level wrapper of `make gls` has no stand-in for the names that the
-  error tests read inside `wfec_vit` (`u_metric`), and `make gls` runs only
-  `tc_k40` and `cc_k40`.
+  error tests read inside `wfec_vit` (`u_metric`, `fault`), `wfec_enc`,
+  `wfec_ctrl` and the turbo unit's write-back parity port, and `make gls` runs
+  only `tc_k40` and `cc_k40`.
 - A halt's flush reaches the units one cycle after the halt's cause, so a job
   that gets no record can issue one more burst.
 
