@@ -46,4 +46,8 @@ rtl/wfec_vit.sv
 rtl/wfec_enc_circ.sv
 rtl/wfec_enc_trellis.sv
 rtl/wfec_enc.sv
+rtl/wfec_out_merge.sv
+rtl/wfec_inject_merge.sv
+rtl/wfec_exec_merge.sv
+rtl/wfec_gen_sel.sv
 rtl/wfec_top.sv

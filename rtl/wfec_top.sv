@@ -153,7 +153,7 @@ module wfec_top
 
   // parity injection
   ram_group_e inject_group;
-  logic inject_buf, inject_siso, inject_iter, inject_vit, inject_dma;
+  logic inject_buf, inject_siso, inject_iter, inject_vit, inject_dma, inject_taken;
 
   wfec_ctrl u_ctrl (
       .i_clk            (i_clk),
@@ -220,7 +220,7 @@ module wfec_top
       .i_hwr_resp       (hwr_resp),
       .i_hwr_parity     (hwr_parity),
       .o_inject_group   (inject_group),
-      .i_inject_taken   (inject_buf | inject_siso | inject_iter | inject_vit | inject_dma)
+      .i_inject_taken   (inject_taken)
   );
 
   wfec_dma u_dma (
@@ -324,12 +324,41 @@ module wfec_top
       .o_inject_taken   (inject_dma)
   );
 
-  // output stream owners are idle at zero, so the stream is their OR
-  assign out_req_valid  = iter_out_req_valid | vit_out_req_valid | rdm_out_req_valid;
-  assign out_req        = iter_out_req | vit_out_req | rdm_out_req;
-  assign out_beat_valid = iter_out_beat_valid | vit_out_beat_valid | rdm_out_beat_valid;
-  assign out_beat       = iter_out_beat | vit_out_beat | rdm_out_beat;
-  assign out_flush      = iter_out_flush | vit_out_flush | rdm_out_flush;
+  wfec_out_merge u_out_merge (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_iter_req_valid (iter_out_req_valid),
+      .i_iter_req       (iter_out_req),
+      .i_iter_beat_valid(iter_out_beat_valid),
+      .i_iter_beat      (iter_out_beat),
+      .i_iter_flush     (iter_out_flush),
+      .i_vit_req_valid  (vit_out_req_valid),
+      .i_vit_req        (vit_out_req),
+      .i_vit_beat_valid (vit_out_beat_valid),
+      .i_vit_beat       (vit_out_beat),
+      .i_vit_flush      (vit_out_flush),
+      .i_rdm_req_valid  (rdm_out_req_valid),
+      .i_rdm_req        (rdm_out_req),
+      .i_rdm_beat_valid (rdm_out_beat_valid),
+      .i_rdm_beat       (rdm_out_beat),
+      .i_rdm_flush      (rdm_out_flush),
+      .o_req_valid      (out_req_valid),
+      .o_req            (out_req),
+      .o_beat_valid     (out_beat_valid),
+      .o_beat           (out_beat),
+      .o_flush          (out_flush)
+  );
+
+  wfec_inject_merge u_inject_merge (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_buf  (inject_buf),
+      .i_siso (inject_siso),
+      .i_iter (inject_iter),
+      .i_vit  (inject_vit),
+      .i_dma  (inject_dma),
+      .o_taken(inject_taken)
+  );
 
   wfec_ratedm u_ratedm (
       .i_clk            (i_clk),
@@ -533,16 +562,40 @@ module wfec_top
       .o_gen_ready      (enc_gen_ready)
   );
 
-  // execute masters drive zero when idle
-  // the sequencer holds its interleaver parameters, so they are gated by its start
-  assign exec_req        = iter_exec_req | vit_exec_req | enc_exec_req;
-  assign gen_start       = iter_gen_start | enc_gen_start;
-  assign gen_interleaved = (iter_gen_start & iter_gen_interleaved) | enc_gen_interleaved;
-  assign gen_m           = (iter_gen_start ? iter_gen_m : '0) | enc_gen_m;
-  assign gen_kn          = (iter_gen_start ? iter_gen_kn : '0) | enc_gen_kn;
-  assign gen_p0          = (iter_gen_start ? iter_gen_p0 : '0) | enc_gen_p0;
-  assign gen_q           = (iter_gen_start ? iter_gen_q : '0) | enc_gen_q;
-  assign gen_ready       = iter_gen_ready | enc_gen_ready;
+  wfec_exec_merge u_exec_merge (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_iter_req(iter_exec_req),
+      .i_vit_req (vit_exec_req),
+      .i_enc_req (enc_exec_req),
+      .o_req     (exec_req)
+  );
+
+  wfec_gen_sel u_gen_sel (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_iter_start      (iter_gen_start),
+      .i_iter_interleaved(iter_gen_interleaved),
+      .i_iter_m          (iter_gen_m),
+      .i_iter_kn         (iter_gen_kn),
+      .i_iter_p0         (iter_gen_p0),
+      .i_iter_q          (iter_gen_q),
+      .i_iter_ready      (iter_gen_ready),
+      .i_enc_start       (enc_gen_start),
+      .i_enc_interleaved (enc_gen_interleaved),
+      .i_enc_m           (enc_gen_m),
+      .i_enc_kn          (enc_gen_kn),
+      .i_enc_p0          (enc_gen_p0),
+      .i_enc_q           (enc_gen_q),
+      .i_enc_ready       (enc_gen_ready),
+      .o_start           (gen_start),
+      .o_interleaved     (gen_interleaved),
+      .o_m               (gen_m),
+      .o_kn              (gen_kn),
+      .o_p0              (gen_p0),
+      .o_q               (gen_q),
+      .o_ready           (gen_ready)
+  );
 
   wfec_vit u_vit (
       .i_clk           (i_clk),

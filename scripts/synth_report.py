@@ -127,15 +127,15 @@ def slack_columns(worst, instance):
 
 print('Per top-level instance: worst setup slack at the slow corner on the synthesized netlist')
 print('(data paths) and after placement (all paths), with endpoint and failing endpoint counts')
-print(f'{"instance":12} {"cells":>9} {"flops":>8} {"macros":>7} {"area um2":>13} '
+print(f'{"instance":15} {"cells":>9} {"flops":>8} {"macros":>7} {"area um2":>13} '
       f'{"endpoints":>9} {"failing":>8} {"wns synth":>9} '
       f'{"endpoints":>9} {"failing":>8} {"wns place":>9}')
 for name, (cells, flops, macros, area) in sorted(modules.items(), key=lambda item: -item[1][3]):
     instance = name.split('.')[-1] if '.' in name else name
-    print(f'{instance:12} {cells:9d} {flops:8d} {macros:7d} {area:13.1f} '
+    print(f'{instance:15} {cells:9d} {flops:8d} {macros:7d} {area:13.1f} '
           f'{slack_columns(synth, instance)} {slack_columns(place, instance)}')
 for instance in sorted(set(synth) | set(place)):
-    print(f'{instance:12} {"":9} {"":8} {"":7} {"":13} '
+    print(f'{instance:15} {"":9} {"":8} {"":7} {"":13} '
           f'{slack_columns(synth, instance)} {slack_columns(place, instance)}')
 total = re.search(r'^\s*Chip area for top module .*?:\s*([\d.]+)', stat, re.M)
 cells = re.search(r'=== design hierarchy ===.*?^\s*(\d+)\s+[\d.E+-]+\s+cells$', stat, re.M | re.S)

@@ -21,17 +21,23 @@ endif
 
 # the engine's top-level units, and the parts laid out apart: wfec_siso alone, wfec_vit as its
 # metric array with the best state search (vit_metric) and the rest of the unit (vit_rest), and the
-# rest of the engine in three parts, the controller with the DMA (and the top level's own gates),
-# the rate de-matcher with the LLR buffer, and the turbo sequencer with the interleaver and the
-# encoders. A part made by a cut is synthesized from its top with the units of WFEC_CUT_<part> black
-# boxes, whose pins syn/cut.tcl turns into ports.
-WFEC_UNITS = wfec_ctrl:u_ctrl wfec_dma:u_dma wfec_ratedm:u_ratedm wfec_llr_buf:u_llr_buf \
-  wfec_arp:u_arp wfec_siso:u_siso wfec_iter:u_iter wfec_enc:u_enc wfec_vit:u_vit
+# rest of the engine in three parts, the controller with the DMA, the rate de-matcher with the LLR
+# buffer, and the turbo sequencer with the interleaver and the encoders. Each merge of the top level
+# goes with the unit it feeds. A part made by a cut is synthesized from its top with the units of
+# WFEC_CUT_<part> black boxes, whose pins syn/cut.tcl turns into ports.
+WFEC_UNITS = wfec_ctrl:u_ctrl wfec_dma:u_dma wfec_out_merge:u_out_merge \
+  wfec_inject_merge:u_inject_merge wfec_ratedm:u_ratedm wfec_llr_buf:u_llr_buf \
+  wfec_exec_merge:u_exec_merge wfec_arp:u_arp wfec_gen_sel:u_gen_sel wfec_siso:u_siso \
+  wfec_iter:u_iter wfec_enc:u_enc wfec_vit:u_vit
 WFEC_REST_PARTS = rest_cd rest_rl rest_ie
 WFEC_CUT_PARTS = $(WFEC_REST_PARTS) vit_rest
-WFEC_CUT_rest_cd = $(filter-out wfec_ctrl:u_ctrl wfec_dma:u_dma,$(WFEC_UNITS))
-WFEC_CUT_rest_rl = $(filter-out wfec_ratedm:u_ratedm wfec_llr_buf:u_llr_buf,$(WFEC_UNITS))
-WFEC_CUT_rest_ie = $(filter-out wfec_iter:u_iter wfec_arp:u_arp wfec_enc:u_enc,$(WFEC_UNITS))
+WFEC_PART_rest_cd = wfec_ctrl:u_ctrl wfec_dma:u_dma wfec_out_merge:u_out_merge \
+  wfec_inject_merge:u_inject_merge
+WFEC_PART_rest_rl = wfec_ratedm:u_ratedm wfec_llr_buf:u_llr_buf wfec_exec_merge:u_exec_merge
+WFEC_PART_rest_ie = wfec_iter:u_iter wfec_arp:u_arp wfec_gen_sel:u_gen_sel wfec_enc:u_enc
+WFEC_CUT_rest_cd = $(filter-out $(WFEC_PART_rest_cd),$(WFEC_UNITS))
+WFEC_CUT_rest_rl = $(filter-out $(WFEC_PART_rest_rl),$(WFEC_UNITS))
+WFEC_CUT_rest_ie = $(filter-out $(WFEC_PART_rest_ie),$(WFEC_UNITS))
 WFEC_CUT_vit_rest = wfec_vit_metric:u_metric
 WFEC_TOP_vit_rest = wfec_vit
 
