@@ -63,4 +63,20 @@ foreach module $modules {
 # the cut units take clock and reset from the top's own ports, not through this part
 delete -port {*}$clock_pins
 opt_clean -purge
+
+# An output port that a wire joins to an input port would be a path through this part that is
+# timed against the whole period of port delay. The assembly wires such a join between the other
+# parts instead, so the port is dropped here (only its joined bits, if the part drives the others)
+# and the join is listed beside the netlist. A constant output stays, because it starts no path.
+set stem [file rootname $::env(WFEC_CUT_OUT)]
+set helper [list python3 $root/syn/cut_joins.py]
+write_json ${stem}_ports.json
+puts [exec {*}$helper plan --json ${stem}_ports.json --top $top --joins ${stem}_joins.txt \
+  --script ${stem}_joins.ys --undriven ${stem}_undriven.txt]
+script ${stem}_joins.ys
+opt_clean -purge
+write_json ${stem}_ports.json
+puts [exec {*}$helper check --json ${stem}_ports.json --top $top --undriven ${stem}_undriven.txt]
+file delete ${stem}_ports.json ${stem}_joins.ys ${stem}_undriven.txt
+
 write_verilog -noexpr -nohex -nodec -noattr $::env(WFEC_CUT_OUT)
