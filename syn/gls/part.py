@@ -26,6 +26,9 @@ DEFAULT_TESTS = ['tc_k40', 'cc_k40']
 # instances of wfec_top that the error tests reach into, with their stand-ins
 PROBES = {'u_iter': 'wfec_gls_iter_probe', 'u_dma': 'wfec_gls_dma_probe'}
 
+# nets of wfec_top that the error tests reach into, with the unit pins that carry them
+NETS = {'load_stage_done': [('u_ratedm', 'o_done'), ('u_ctrl', 'i_load_done')]}
+
 # One-bit payload outputs are left out of the reset check, because they are registers without
 # reset that only their qualifier (the value here) makes valid.
 PAYLOAD = {
@@ -123,6 +126,27 @@ def netlist_ports(path, module):
     return ports
 
 
+# joins that the cut dropped: output port (or bit) of the part, and the input port (or bit) or
+# block port it was a wire from
+def read_joins(path):
+    found = []
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if len(words) != 2:
+            sys.exit(f'part.py: cannot read the join "{line}" in {path}')
+        found.append(tuple(words))
+    return found
+
+
+def split_bit(name):
+    match = re.fullmatch(r'(\w+)(?:\[(\d+)\])?', name)
+    if not match:
+        sys.exit(f'part.py: cannot read the port name {name}')
+    return match.group(1), None if match.group(2) is None else int(match.group(2))
+
+
 def instance_lines(module, instance, connections):
     width = max(len(port) for port, _ in connections)
     lines = [f'  {module} {instance} (']
@@ -138,7 +162,16 @@ def width_check(expression, width):
             f'{expression} is %0d bits, the netlist port {width}", $bits({expression}));')
 
 
-def wrapper(top, ports, cut, source):
+def split_pin(name, cut):
+    owner = [instance for _, instance in cut if name.startswith(instance + '_')]
+    if not owner:
+        sys.exit(f'part.py: netlist port {name} is neither a port of the top '
+                 'nor a pin of a cut unit')
+    instance = max(owner, key=len)
+    return instance, name[len(instance) + 1:]
+
+
+def wrapper(top, ports, cut, source, joins):
     header = rtl_header(top)
     own = {name: direction for direction, _, name in rtl_ports(top)}
     lines = [f'// made by syn/gls/part.py from {source}', header, '']
@@ -147,23 +180,65 @@ def wrapper(top, ports, cut, source):
     declarations = []
     units = []
     pins = {}
+    widths = {name: width for _, width, name in ports}
+
+    # An output that the cut dropped whole is wired here, one that lost some bits takes the
+    # netlist's other bits through its own net.
+    joined = {}
+    for output, source in joins:
+        name, index = split_bit(output)
+        joined.setdefault(name, []).append((index, source))
+    assigns = []
+    for name, bits in joined.items():
+        if name in widths:
+            if any(index is None for index, _ in bits):
+                sys.exit(f'part.py: {name} is dropped whole but still a port of the netlist')
+            width = widths[name]
+            sources = {index: source for index, source in bits}
+            assigns += [f'  assign {name}[{i}] = {sources.get(i, f"{name}_gates[{i}]")};'
+                        for i in range(width)]
+        else:
+            if any(index is None for index, _ in bits):
+                if len(bits) != 1:
+                    sys.exit(f'part.py: {name} is joined whole and by bits')
+                source_name, source_index = split_bit(bits[0][1])
+                width = 1 if source_index is not None else widths.get(source_name)
+                if width is None:
+                    sys.exit(f'part.py: the join source {bits[0][1]} is not a netlist port')
+                assigns.append(f'  assign {name} = {bits[0][1]};')
+            else:
+                width = max(index for index, _ in bits) + 1
+                if sorted(index for index, _ in bits) != list(range(width)):
+                    sys.exit(f'part.py: {name} is dropped but its bits are not all joined')
+                assigns += [f'  assign {name}[{i}] = {source};' for i, source in sorted(bits)]
+        joined[name] = width
+        if name in widths:
+            continue
+        if name not in own:
+            pins[split_pin(name, cut)] = ('output', width, name)
+            declarations.append(f'  logic [{width - 1}:0] {name};')
+        elif own[name] != 'output':
+            sys.exit(f'part.py: the cut dropped {name}, an {own[name]} of {top}')
+        else:
+            checks.append(width_check(name, width))
+
     for direction, width, name in ports:
+        gates = f'{name}_gates' if name in joined else name
         if name in own:
             if own[name] != direction:
                 sys.exit(f'part.py: {name} is an {direction} of the netlist and an {own[name]} '
                          f'of {top}')
-            connections.append((name, name))
+            if gates != name:
+                declarations.append(f'  logic [{width - 1}:0] {gates};')
+            connections.append((name, gates))
             checks.append(width_check(name, width))
             continue
-        owner = [instance for _, instance in cut if name.startswith(instance + '_')]
-        if not owner:
-            sys.exit(f'part.py: netlist port {name} is neither a port of {top} '
-                     'nor a pin of a cut unit')
-        instance = max(owner, key=len)
-        pins[(instance, name[len(instance) + 1:])] = (direction, width, name)
-        connections.append((name, name))
+        pins[split_pin(name, cut)] = (direction, width, name)
         declarations.append(f'  logic [{width - 1}:0] {name};')
-    missing = set(own) - {name for _, _, name in ports}
+        if gates != name:
+            declarations.append(f'  logic [{width - 1}:0] {gates};')
+        connections.append((name, gates))
+    missing = set(own) - {name for _, _, name in ports} - set(joined)
     if missing:
         sys.exit(f'part.py: the netlist lacks the ports {", ".join(sorted(missing))} of {top}')
 
@@ -196,11 +271,18 @@ def wrapper(top, ports, cut, source):
     if declarations:
         lines.append('')
     lines += instance_lines(f'{top}_gates', 'u_gates', connections)
+    if assigns:
+        lines += ['', '  // joins that the cut dropped'] + assigns
     lines += units
     if top == 'wfec_top':
         rtl_instances = {instance for _, instance in cut}
         probes = [f'  {module} {instance} ();' for instance, module in PROBES.items()
                   if instance not in rtl_instances]
+        for net, carriers in NETS.items():
+            carrier = next((f'{instance}_{pin}' for instance, pin in carriers
+                            if instance in rtl_instances), None)
+            if carrier:
+                probes.append(f'  wire {net} = {carrier};')
         if probes:
             lines += ['', '  // stand-ins for the names that the error tests reach into'] + probes
     lines += ['', '  initial begin'] + checks + ['  end', '', 'endmodule', '']
@@ -254,6 +336,9 @@ def main():
     parser.add_argument('--part', required=True)
     parser.add_argument('--netlist', type=Path, required=True)
     parser.add_argument('--work', type=Path, required=True)
+    parser.add_argument('--joins', type=Path,
+                        help="the cut's list of dropped joins (by default 1_2_cut_joins.txt "
+                        "of the part's synthesis beside the netlist's results)")
     parser.add_argument('--kmax', help='WFEC_KMAX of the build (a reduced part sets its own)')
     parser.add_argument('--jobs', type=int, default=2)
     parser.add_argument('--timeout', type=int, default=7200, help='seconds per test')
@@ -273,6 +358,15 @@ def main():
     if not args.netlist.is_file():
         sys.exit(f'part.py: {args.netlist} is missing')
     netlist = args.netlist.resolve()
+    joins = []
+    if cut:
+        joins_path = args.joins or (netlist.parents[2] / f'wfec_{args.part}_synth' / 'base' /
+                                    '1_2_cut_joins.txt')
+        if not joins_path.is_file():
+            sys.exit(f'part.py: {joins_path} is missing, the joins that the cut of {args.part} '
+                     'dropped')
+        joins = read_joins(joins_path)
+        print(f'part.py: {len(joins)} joins from {joins_path}')
     work = args.work.resolve()
     work.mkdir(parents=True, exist_ok=True)
     defines = ['FUNCTIONAL'] + ([f'WFEC_KMAX={kmax}'] if kmax else [])
@@ -296,7 +390,7 @@ def main():
 
     # top-level tests in Verilator, every other unit in RTL
     wrapper_path = work / f'{top}_part.sv'
-    wrapper_path.write_text(wrapper(top, ports, cut, netlist))
+    wrapper_path.write_text(wrapper(top, ports, cut, netlist, joins))
     status = run([sys.executable, ROOT / 'syn/gls/run.py', '--netlist', flat,
                   '--wrapper', wrapper_path, '--replace', f'rtl/{top}.sv',
                   '--build', work / 'tb', '--jobs', args.jobs, '--timeout', args.timeout] +
