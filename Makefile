@@ -49,7 +49,7 @@ elab:
 # model tests, both top-level suites and the unit testbenches run side by side
 test:
 	@mkdir -p $(BUILD); failed=""; passes=0; fails=0; \
-	{ $(PYTHON) -m pytest -q dv/model/tests > $(BUILD)/model_tests.log 2>&1; \
+	{ $(PYTHON) -m pytest -q dv/model/tests syn/tests > $(BUILD)/model_tests.log 2>&1; \
 	  echo $$? > $(BUILD)/model_tests.status; } & \
 	{ $(PYTHON) dv/run_tests.py -j $(JOBS) > $(BUILD)/run_tests.log 2>&1; \
 	  echo $$? > $(BUILD)/run_tests.status; } & \
