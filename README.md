@@ -213,9 +213,9 @@ is a known data corruption or hang.
   parts of at most about 60,000 cells after the floorplan (`syn/README.md`):
   `wfec_siso` whole, `wfec_vit` as its metric array with the best state search
   (`vit_metric`) and the rest of the unit (`vit_rest`), and the rest of the
-  engine at `WFEC_KMAX` = 2048 as `rest_cd` (controller, DMA and the top
-  level's gates), `rest_rl` (rate de-matcher and LLR buffer) and `rest_ie`
-  (turbo sequencer, interleaver and encoders). No part has been laid out on
+  engine at `WFEC_KMAX` = 2048 as `rest_cd` (controller and DMA),
+  `rest_rl` (rate de-matcher and LLR buffer) and `rest_ie` (turbo sequencer,
+  interleaver and encoders), each with the top level's merges into its units. No part has been laid out on
   this RTL with the constraints of `syn/constraint.sdc` as they stand, so no
   part is signed off. The one run of this RTL, `wfec_siso` (42,898 cells after
   the floorplan, 20 macros, six threads), was built with an earlier form of the
@@ -236,13 +236,6 @@ is a known data corruption or hang.
   +1.16 ns and +0.26 ns. A layout of all six parts with the present constraints
   takes more than this machine gives one session (about 30,000 cells an hour
   on six threads).
-- The cut parts (`rest_cd`, `rest_rl`, `rest_ie` and `vit_rest`) still hold
-  nets that join the pins of two units cut out, or a block port and such a
-  pin, and copies of the top level's own gates (`syn/README.md`). Under the
-  part budget each such net or gate between two other parts is a path from
-  an input port to an output port, timed against the whole period of port
-  delay, so these parts fail by construction until `cut.tcl` drops those
-  nets and gives each top-level gate to one part.
 - The `wfec_siso` layout skips the flow's repair after global routing, because
   that repair stopped with OpenROAD's GRT-0183 fault in the incremental
   router, and keeps a hold margin of 0.35 ns at clock-tree synthesis to make

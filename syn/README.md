@@ -27,16 +27,32 @@ The rest of the engine is laid out in three parts, split at the top level's inst
 
 | part | units |
 |---|---|
-| `rest_cd` | `wfec_ctrl`, `wfec_dma` and the top level's own gates |
-| `rest_rl` | `wfec_ratedm`, `wfec_llr_buf` |
-| `rest_ie` | `wfec_iter`, `wfec_arp`, `wfec_enc` |
+| `rest_cd` | `wfec_ctrl`, `wfec_dma`, `wfec_out_merge`, `wfec_inject_merge` |
+| `rest_rl` | `wfec_ratedm`, `wfec_llr_buf`, `wfec_exec_merge` |
+| `rest_ie` | `wfec_iter`, `wfec_arp`, `wfec_gen_sel`, `wfec_enc` |
+
+`wfec_top` holds only wiring and constants. Its merges are units of their own, each in the part of
+the unit it feeds: the output streams of the sequencer, the Viterbi unit and the rate de-matcher
+into the DMA (`wfec_out_merge`), the injection flags into the controller (`wfec_inject_merge`),
+the execute requests into the LLR buffer (`wfec_exec_merge`) and the generator start selection
+into the interleaver (`wfec_gen_sel`).
 
 Each part is synthesized from `wfec_top` with every unit outside it a black box. `cut.tcl`
-removes the black boxes from the synthesized netlist of the part's top and brings each of their pins out as a port
-named after the instance and pin (for example `u_vit_o_done`), so that every part is timed against
-the same port delays as the units laid out whole. `vit_rest` is cut the same way from `wfec_vit`. The top level's own gates (the OR of the
-request and beat buses into the DMA, the generator start selection and the injection OR) stay in
-every part whose synthesis keeps them, so they are counted in more than one part.
+removes the black boxes from the synthesized netlist of the part's top and brings each of their
+pins out as a port named after the instance and pin (for example `u_vit_o_done`), so that every
+part is timed against the same port delays as the units laid out whole. `vit_rest` is cut the
+same way from `wfec_vit`.
+
+A net of the top can join the pins of two units cut out, or a block port and such a pin (for
+example `u_ctrl_o_exec_start` to `u_vit_i_start` in `rest_ie`). In the part it would be a wire from
+an input port to an output port. `cut.tcl` drops every output port that such a wire drives, or only
+the bits it drives when the part's logic drives the others (the dropped bits are then left undriven
+in the part), and lists each join in `1_2_cut_joins.txt` beside the cut netlist, one a line, output
+first. A name without an index stands for the whole port. These joins are wired between the other
+parts when the engine is assembled, so they belong to no part. An output driven by a constant
+stays, because it starts no path and the part that reads it may need the value. The input ports
+stay as well, even those whose loads were all dropped. The cut fails if an output port is still
+driven by an input port, or if a cell input has lost its driver.
 
 The parts of the rest are built at `WFEC_KMAX` = 2048 instead of 6144, which gives 512 symbol
 positions per lane (MMAX) and 64 LLR words. The LLR buffer (64 words of 224 bits) and the
@@ -44,7 +60,15 @@ extrinsic RAM (512 words of 32 bits) still map to SRAM macros. The hard-decision
 40 bits) fall under the wrappers' 4,096-bit limit and are built from flops.
 
 `make pnr` prints each part's cell count after the floorplan (synthesis buffers removed, tap cells
-and macros not counted) before its long stages.
+and macros not counted) before its long stages. The parts made by a cut have these figures, the
+ports counting the clock and the reset and the joins counted in bits.
+
+| part | cells after floorplan | macros | ports | joins dropped |
+|---|---|---|---|---|
+| `rest_cd` | 46,852 | 4 | 8,575 | 6,146 |
+| `rest_rl` | 48,084 | 24 | 7,381 | 3,399 |
+| `rest_ie` | 56,684 | 1 | 7,324 | 5,776 |
+| `vit_rest` | 8,912 | 10 | 2,374 | 0 |
 
 ## Constraints
 
@@ -78,11 +102,9 @@ A path from a register of one part to a register of another therefore meets the 
 assembled engine when both parts pass, provided that no part has a combinational path from an
 input that comes from another part to an output that goes to another part. Such a path is timed
 against 12.5 ns of port delay and cannot pass. No unit has one: every unit output that goes to
-another part is decided by the unit's registers and by inputs from its own part. A cut part
-still holds the top level's own gates and the nets that join the pins of two units cut out, or a
-block port and such a pin (for example `u_ctrl_o_exec_start` to `u_vit_i_start` in `rest_ie`).
-Where these join an input from another part to an output to another part, they form such paths,
-which the run reports as failures although the assembled engine has each gate and net only once.
+another part is decided by the unit's registers and by inputs from its own part. A merge of the
+top level is combinational, but it sits in the part of the unit it feeds, and the wires between
+two other parts are dropped by the cut, so no cut part has such a path either.
 
 Two conditions are not checked by any run. The clock trees of the parts are built apart, so the
 skew between the clock pins of two parts must stay within the clock uncertainty (0.25 ns for
@@ -134,14 +156,16 @@ from x in Icarus on the PDK's cell models and requires `o_irq`, the AXI valids a
 `o_pready` and `o_pslverr` to be known for 64 cycles after reset.
 
 With `GLS_PART` set to a part of `config.mk` (for example `make gls GLS_PART=siso`), `gls/part.py`
-checks that part's netlist in the engine instead. The netlist is the part's `6_final.v` from
-`make pnr` unless `GLS_NETLIST` names another, such as a synthesized or cut netlist. Its fill,
-decap and antenna cells are removed before it is flattened with the Liberty functions. A wrapper
-under the part's module name, written at build time, takes the place of the part's RTL. It
-connects the netlist and, for a cut part, the RTL of every unit that was cut out, whose pins the
-netlist brings out as ports named after the instance and pin. Every other unit stays RTL. The
-wrapper stops the simulation when a netlist port and the RTL port it connects differ in width.
-The parts of the rest are simulated at `WFEC_KMAX` = 2048.
+checks that part's netlist in the engine instead. The netlist is the part's `6_final.v` from `make
+pnr` unless `GLS_NETLIST` names another, such as a synthesized or cut netlist. Its fill, decap and
+antenna cells are removed before it is flattened with the Liberty functions. A wrapper under the
+part's module name, written at build time, takes the place of the part's RTL. It connects the
+netlist and, for a cut part, the RTL of every unit that was cut out, whose pins the netlist brings
+out as ports named after the instance and pin. Every join that the cut dropped is wired in the
+wrapper, from the unit's pin or the block port straight to the other side. The joins are read from
+`1_2_cut_joins.txt` of the part's synthesis, in the results folder beside that of the netlist.
+Every other unit stays RTL. The wrapper stops the simulation when a netlist port and the RTL port
+it connects differ in width. The parts of the rest are simulated at `WFEC_KMAX` = 2048.
 
 | `GLS_PART` | RTL replaced | top-level tests |
 |---|---|---|
