@@ -37,36 +37,42 @@ Block diagram
 Units
 -----
 
-=================  ============================================================
-unit               contents
-=================  ============================================================
-``wfec_ctrl``      APB registers, descriptor prefetch, admission checks, step
-                   sequencing over two buffer halves, watchdog, abort, error
-                   classification, completion writes, interrupt
-``wfec_dma``       AXI4 master with six clients, burst splitting, LLR
-                   unpacking, response capture, in a read side
-                   (``wfec_dma_rd``) and a write side (``wfec_dma_wr``)
-``wfec_ratedm``    load engine (de-matching, repetition, filler, puncture, HARQ
-                   combining, raw bits for encoders) and output engine
-                   (encoder rate matching, HARQ write-back)
-``wfec_llr_buf``   two halves of the SYS, P1 and P2 RAMs with their port
-                   multiplexers
-``wfec_arp``       interleaver address stream and parameter checker
-``wfec_siso``      four radix-2 Max-Log-MAP processors and their initial-value
-                   stores
-``wfec_iter``      half-iteration sequencing, extrinsic RAM and crossbars,
-                   hard-decision buffers, CRC, early stop, output packing
-``wfec_vit``       256-state Viterbi decoder, survivor RAM, traceback and
-                   output packing
-``wfec_enc``       turbo and convolutional encoders with the circulation-state
-                   table
-``wfec_ram_sp``,   RAM wrappers with one parity bit and one error flag per
-``wfec_ram_2p``    write unit, built on the shared ``wfec_ram_tile``
-``wfec_fifo``      flop FIFO
-``wfec_dma_fifo``  flop FIFO with one parity bit per 32 bits, for the DMA
-                   write buffers
-``wfec_fifo_ram``  FIFO on ``wfec_ram_2p`` with a four-word prefetch queue
-=================  ============================================================
+======================  ============================================================
+unit                    contents
+======================  ============================================================
+``wfec_ctrl``           APB registers, descriptor prefetch, admission checks, step
+                        sequencing over two buffer halves, watchdog, abort, error
+                        classification, completion writes, interrupt
+``wfec_dma``            AXI4 master with six clients, burst splitting, LLR
+                        unpacking, response capture, in a read side
+                        (``wfec_dma_rd``) and a write side (``wfec_dma_wr``)
+``wfec_ratedm``         load engine (de-matching, repetition, filler, puncture, HARQ
+                        combining, raw bits for encoders) and output engine
+                        (encoder rate matching, HARQ write-back)
+``wfec_llr_buf``        two halves of the SYS, P1 and P2 RAMs with their port
+                        multiplexers
+``wfec_arp``            interleaver address stream and parameter checker
+``wfec_siso``           four radix-2 Max-Log-MAP processors and their initial-value
+                        stores
+``wfec_iter``           half-iteration sequencing, extrinsic RAM and crossbars,
+                        hard-decision buffers, CRC, early stop, output packing
+``wfec_vit``            256-state Viterbi decoder, survivor RAM, traceback and
+                        output packing
+``wfec_enc``            turbo and convolutional encoders with the circulation-state
+                        table
+``wfec_out_merge``      OR of the output streams of the sequencer, the Viterbi unit
+                        and the rate de-matcher into the DMA
+``wfec_inject_merge``   OR of the units' injection flags into the controller
+``wfec_exec_merge``     OR of the execute requests into the LLR buffer
+``wfec_gen_sel``        selection of the sequencer's or the encoder's generator
+                        start into the interleaver
+``wfec_ram_sp``,        RAM wrappers with one parity bit and one error flag per
+``wfec_ram_2p``         write unit, built on the shared ``wfec_ram_tile``
+``wfec_fifo``           flop FIFO
+``wfec_dma_fifo``       flop FIFO with one parity bit per 32 bits, for the DMA
+                        write buffers
+``wfec_fifo_ram``       FIFO on ``wfec_ram_2p`` with a four-word prefetch queue
+======================  ============================================================
 
 Job pipeline
 ------------
