@@ -47,9 +47,10 @@ A net of the top can join the pins of two units cut out, or a block port and suc
 example `u_ctrl_o_exec_start` to `u_vit_i_start` in `rest_ie`). In the part it would be a wire from
 an input port to an output port. `cut.tcl` drops every output port that such a wire drives, or only
 the bits it drives when the part's logic drives the others (the dropped bits are then left undriven
-in the part), and lists each join in `1_2_cut_joins.txt` beside the cut netlist, one a line, output
-first. A name without an index stands for the whole port. These joins are wired between the other
-parts when the engine is assembled, so they belong to no part. An output driven by a constant
+in the part, and the timing reports count them as unconstrained endpoints, 69 in `rest_ie` and 54
+in `rest_rl`), and lists each join in `1_2_cut_joins.txt` beside the cut netlist, one a line,
+output first. A name without an index stands for the whole port. These joins are wired between the
+other parts when the engine is assembled, so they belong to no part. An output driven by a constant
 stays, because it starts no path and the part that reads it may need the value. The input ports
 stay as well, even those whose loads were all dropped. The cut fails if an output port is still
 driven by an input port, or if a cell input has lost its driver.
