@@ -21,7 +21,7 @@ SYN_WORK = $(abspath $(BUILD))/syn
 SYN_RESULTS = $(SYN_WORK)/results/ihp-sg13g2/wfec/base
 SYN_REPORTS = $(SYN_WORK)/reports/ihp-sg13g2/wfec/base
 
-.PHONY: all lint elab test formal formal-long mutants mutants-draw ram-map synth synth-dmd pnr pnr-report gls model-test accuracy accuracy-dmd coverage clean
+.PHONY: all lint elab part-paths test formal formal-long mutants mutants-draw ram-map synth synth-dmd pnr pnr-report gls model-test accuracy accuracy-dmd coverage clean
 
 all: lint elab test
 
@@ -45,6 +45,14 @@ elab:
 	    || { echo "elab: undriven nets above in $$2"; exit 1; }; \
 	  echo "elab: $$2 has no latch, loop, undriven or multiply driven net"; \
 	done
+
+# no combinational path from one layout part through another to a third or back, and no gate
+# outside the parts, on the engine's RTL (PART_PATHS_KMAX sets WFEC_KMAX)
+PART_PATHS_KMAX ?=
+
+part-paths:
+	$(PYTHON) scripts/part_paths.py --parts "$(PNR_PARTS)" $(if $(PART_PATHS_KMAX),--kmax $(PART_PATHS_KMAX)) \
+	  --build $(BUILD)/part_paths
 
 # model tests, both top-level suites and the unit testbenches run side by side
 test:
@@ -221,7 +229,8 @@ endif
 
 # layout runs, one after the other, of the parts of syn/config.mk: wfec_siso alone, wfec_vit in two
 # parts, and the rest of the engine in three parts at a reduced KMAX
-PNR_UNITS ?= siso vit_metric vit_rest rest_cd rest_rl rest_ie
+PNR_PARTS = siso vit_metric vit_rest rest_cd rest_rl rest_ie
+PNR_UNITS ?= $(PNR_PARTS)
 PNR_CORES ?= 4
 ORFS_PNR = cd $(SYN_WORK) && MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(PNR_CORES)

@@ -84,6 +84,15 @@ block port and such a pin (for example `u_ctrl_o_exec_start` to `u_vit_i_start` 
 Where these join an input from another part to an output to another part, they form such paths,
 which the run reports as failures although the assembled engine has each gate and net only once.
 
+`make part-paths` checks this condition on the engine's RTL with yosys (`scripts/part_paths.py`).
+A cell belongs to a part when its instance lies below the part's top module in `config.mk` and
+outside the units of the part's `WFEC_CUT` list. Registers and the arrays of the RAM wrappers end a
+path, and block ports belong to no part. The target fails on every combinational path that enters
+a part from another part and leaves it to a third part or back to the first, and on every cell
+that lies in no part or in several, such as the top level's own gates. The check is structural,
+so it can also report a path that no input pattern sensitizes. It takes about 30 seconds on two
+cores.
+
 Two conditions are not checked by any run. The clock trees of the parts are built apart, so the
 skew between the clock pins of two parts must stay within the clock uncertainty (0.25 ns for
 setup, 0.10 ns for hold). The wire between two parts belongs to neither run and is not timed.
