@@ -123,6 +123,7 @@ and run by `dv/run_dmd_tests.py` as part of `make test`.
 make test       # model self-tests, both top-level suites and unit testbenches (the CI test command)
 make lint       # Verilator -Wall and slang on rtl/wfec.f and rtl/wfec_dmd.f
 make elab       # Yosys on both blocks: no latch, loop, undriven or multiply driven net
+make part-paths # no combinational path crosses a layout part, no gate outside the parts
 make ram-map    # RAM wrappers and RAM FIFO against their model, flop and macro bodies
 make coverage   # line, branch and functional coverage over rtl/
 make formal     # SymbiYosys proofs
@@ -136,7 +137,7 @@ make pnr        # layout in six parts: wfec_siso, wfec_vit in two, the rest in t
 make gls        # gate-level check of the make synth netlist, or of one layout part with GLS_PART (outside CI)
 ```
 
-`.ci/run` runs lint, test, elab, ram-map, coverage, formal and mutants. The
+`.ci/run` runs lint, test, elab, part-paths, ram-map, coverage, formal and mutants. The
 tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys,
 Icarus Verilog 13, Python 3.11 with NumPy and pytest, and
 OpenROAD-flow-scripts with the IHP SG13G2 PDK and its SRAM macros.
