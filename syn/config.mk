@@ -122,10 +122,10 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
-# wfec_siso's SRAM macros bring every pin out along one long edge, and the macro placer stacks
-# them, so the halo between two stacked macros carries their pins' nets out. With 20 um the
-# global router left overflow in those channels.
-ifeq ($(WFEC_PNR),siso)
+# The SRAM macros bring every pin out along one long edge, and the macro placer stacks them, so
+# the halo between two stacked macros carries their pins' nets out. With 20 um the global router
+# left overflow in those channels of wfec_siso. The LLR buffer's 24 macros in rest_rl are wider.
+ifneq ($(filter siso rest_rl,$(WFEC_PNR)),)
 export MACRO_PLACE_HALO = 20 50
 else
 export MACRO_PLACE_HALO = 20 20
