@@ -5,6 +5,7 @@ import os
 import subprocess
 import sys
 import time
+import traceback
 from collections import defaultdict
 from pathlib import Path
 
@@ -450,9 +451,12 @@ def build_netlist(args, root, filelist):
                             cwd=root, env=env, capture_output=True, text=True, check=False)
     if result.returncode != 0 or not netlist_path.is_file():
         raise CheckError(f'yosys failed, see {log}\n{result.stderr[-2000:]}')
-    with open(netlist_path) as handle:
-        design = json.load(handle)
-    return Netlist(design, args.top)
+    try:
+        with open(netlist_path) as handle:
+            design = json.load(handle)
+        return Netlist(design, args.top)
+    except (ValueError, KeyError, IndexError, TypeError, AttributeError) as error:
+        raise CheckError(f'cannot read the netlist {netlist_path}: {error!r}') from error
 
 
 def path_findings(check, parts, groups, names):
@@ -589,6 +593,11 @@ def main():
         findings = run(args)
     except CheckError as error:
         print(f'part-paths: error: {error}')
+        return 2
+    # exit 1 stands for findings, so a fault of the script itself must not end with it
+    except Exception:
+        traceback.print_exc()
+        print('part-paths: error: the check stopped, see the traceback above')
         return 2
     for finding in findings:
         print(finding)
