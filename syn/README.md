@@ -116,6 +116,15 @@ that lies in no part or in several, such as the top level's own gates. The check
 so it can also report a path that no input pattern sensitizes. It takes about 30 seconds on two
 cores.
 
+The script exits with 1 when it reports a finding and with 2 when the check cannot be done, for
+example after a failed yosys run, on a netlist it cannot read or for an unknown part name. Its
+self-test (`syn/tests/test_part_paths.py`, run by `make test`) plants faults in a copy of the RTL
+and requires exactly the findings they cause. Outputs of `wfec_siso`, `wfec_ctrl` and `wfec_iter`
+are made combinational from one of their inputs, two of them forming a path from `rest_cd`
+through `siso` and `rest_ie` back to `rest_cd`, and a connection of `wfec_top` is inverted. The
+unchanged RTL must pass. The self-test runs two checks side by side and adds about 35 seconds to
+the model tests.
+
 Two conditions are not checked by any run. The clock trees of the parts are built apart, so the
 skew between the clock pins of two parts must stay within the clock uncertainty (0.25 ns for
 setup, 0.10 ns for hold). The wire between two parts belongs to neither run and is not timed.
