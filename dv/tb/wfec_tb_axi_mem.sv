@@ -170,6 +170,14 @@ module wfec_tb_axi_mem
   // W carries the beat address, with resp 2 for a beat without strobes
   bus_event_t w_log[$];
 
+  // AR and AW again, stamped with the first cycle of their valid
+  bus_event_t ar_req_log[$];
+  bus_event_t aw_req_log[$];
+  longint unsigned ar_since = 0;
+  longint unsigned aw_since = 0;
+  bit ar_waiting = 1'b0;
+  bit aw_waiting = 1'b0;
+
   function automatic void configure(int unsigned read_lat, int unsigned write_lat,
                                     int unsigned ar_pct, int unsigned aw_pct, int unsigned w_pct,
                                     int unsigned r_pct, int unsigned b_pct, longint unsigned seed);
@@ -237,6 +245,8 @@ module wfec_tb_axi_mem
     b_log.delete();
     w_log.delete();
     w0_log.delete();
+    ar_req_log.delete();
+    aw_req_log.delete();
     logging = 1'b1;
   endfunction
 
@@ -247,6 +257,16 @@ module wfec_tb_axi_mem
     entry.cycle = cycle;
     entry.addr  = addr;
     entry.resp  = resp;
+    log.push_back(entry);
+  endfunction
+
+  function automatic void log_request(ref bus_event_t log[$], input longint unsigned since,
+                                      input logic [AXI_AW-1:0] addr);
+    bus_event_t entry;
+    if (!logging) return;
+    entry.cycle = since;
+    entry.addr  = addr;
+    entry.resp  = RESP_OKAY;
     log.push_back(entry);
   endfunction
 
@@ -468,6 +488,8 @@ module wfec_tb_axi_mem
     resp_queue.delete();
     write_beat  = 0;
     writes_open = 0;
+    ar_waiting  = 1'b0;
+    aw_waiting  = 1'b0;
     ar_hold     = 0;
     aw_trigger  = 1'b0;
     aw_held     = 1'b0;
@@ -537,6 +559,11 @@ module wfec_tb_axi_mem
         read_queue.push_back(burst);
         ar_count++;
         log_event(ar_log, i_araddr, RESP_OKAY);
+        log_request(ar_req_log, ar_waiting ? ar_since : cycle, i_araddr);
+        ar_waiting = 1'b0;
+      end else if (i_arvalid && !ar_waiting) begin
+        ar_waiting = 1'b1;
+        ar_since   = cycle;
       end
       // the draw is taken in every cycle, so a hold leaves the stall sequence unchanged
       o_arready <= !rng_ar.chance(ar_stall) && ar_hold == 0;
@@ -581,6 +608,11 @@ module wfec_tb_axi_mem
         writes_open++;
         aw_count++;
         log_event(aw_log, i_awaddr, RESP_OKAY);
+        log_request(aw_req_log, aw_waiting ? aw_since : cycle, i_awaddr);
+        aw_waiting = 1'b0;
+      end else if (i_awvalid && !aw_waiting) begin
+        aw_waiting = 1'b1;
+        aw_since   = cycle;
       end
       awready_r <= !hold_writes && !rng_aw.chance(aw_stall);
 

@@ -168,6 +168,9 @@ package wfec_tb_pkg;
         "halt":       return 3;
         "bits2llr":   return 3;
         "inject":     return 1;
+        "race":       return 3;
+        "settle":     return 1;
+        "dump":       return 2;
         default:      return -1;
       endcase
     endfunction

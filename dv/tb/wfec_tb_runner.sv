@@ -47,6 +47,11 @@ module wfec_tb_runner
   bit consumer_running = 1'b0;
   int unsigned spurious = 0;
 
+  // Race cases print their records, register events and bus handshakes for an outside
+  // checker, because their outcome depends on timing.
+  bit race_mode = 1'b0;
+  longint unsigned race_start = 0;
+
   // limits, changed by plusargs
   int unsigned wait_limit = 300_000;
   int unsigned poll_interval = 40;
@@ -126,6 +131,12 @@ module wfec_tb_runner
     endtask
 
     task execute();
+      race_mode = 1'b0;
+      foreach (scenario.records[i]) if (scenario.records[i].kind == "settle") race_mode = 1'b1;
+      if (race_mode) begin
+        execute_race();
+        return;
+      end
       board.clear();
       wfec_tb_top.u_axi.clear_errors();
       wfec_tb_top.u_axi.clear_allowed();
@@ -199,6 +210,160 @@ module wfec_tb_runner
         "halt": do_halt(record);
         default: ;
       endcase
+    endtask
+
+    task execute_race();
+      bit started;
+      board.clear();
+      wfec_tb_top.u_axi.clear_errors();
+      wfec_tb_top.u_axi.clear_allowed();
+      wfec_tb_top.u_axi.set_hold_b(1'b0);
+      wfec_tb_top.u_axi.set_watch('0, '0);
+      ring_log2 = RING_MAX_LOG2;
+      irq_mode = 1'b0;
+      enabled = 1'b0;
+      cpl_head = '0;
+      desc_tail = '0;
+      posted = 1'b0;
+      halted = 1'b0;
+      hung = 1'b0;
+      fatal_held = 1'b0;
+      miss_expected = 1'b0;
+      consumer_stop = 1'b0;
+      started = 1'b0;
+
+      fork
+        consumer();
+      join_none
+
+      // event times count from the first race record
+      foreach (scenario.records[i]) begin
+        wfec_tb_record record;
+        record = scenario.records[i];
+        case (record.kind)
+          "race": begin
+            if (!started) begin
+              race_start = cycle;
+              wfec_tb_top.u_axi.start_log();
+              started = 1'b1;
+            end
+            while (cycle < race_start + record.num[0]) @(posedge i_clk);
+            race_event(int'(record.num[1]), record.num[2]);
+          end
+          "settle": race_settle(record.num[0]);
+          "dump":   race_dump(record.num[0], int'(record.num[1]));
+          default:  do_record(record);
+        endcase
+      end
+
+      consumer_stop = 1'b1;
+      while (consumer_running) @(posedge i_clk);
+      disable fork;
+      race_report();
+    endtask
+
+    task race_event(int unsigned action, logic [31:0] value);
+      logic [APB_AW-1:0] addr;
+      logic [31:0] unused;
+      bit err;
+      case (action)
+        0: addr = REG_DESC_TAIL;
+        1: addr = REG_ABORT;
+        2: addr = REG_ERR_INJECT;
+        3: addr = REG_WDOG_LIMIT;
+        default: begin
+          fail($sformatf("race action %0d is unknown", action));
+          return;
+        end
+      endcase
+      if (action == 0 && !enabled) begin
+        bus.write_ok(REG_CTRL, 32'h1);
+        enabled = 1'b1;
+      end
+      bus.access(1'b1, addr, value, 4'b1111, unused, err);
+      if (action == 0 && !err) desc_tail = PTR_W'(value);
+      $display("RACE apb %0d %0h %0d %0d", action, value, err, apb.last_cycle - race_start);
+    endtask
+
+    // idle with every record taken, or halted and drained
+    task race_settle(longint unsigned limit);
+      logic [31:0] status;
+      logic [31:0] tail;
+      longint unsigned start;
+      start = cycle;
+      forever begin
+        repeat (32) @(posedge i_clk);
+        bus.read_ok(REG_STATUS, status);
+        bus.read_ok(REG_CPL_TAIL, tail);
+        if (!status[ST_BUSY] && (PTR_W'(tail) == cpl_head || status[ST_HALTED])) break;
+        if (cycle - start > limit) begin
+          $display("RACE timeout %0d", cycle - race_start);
+          report_state();
+          break;
+        end
+      end
+      repeat (64) @(posedge i_clk);
+      drain();
+    endtask
+
+    task race_dump(longint unsigned addr, int unsigned count);
+      string text;
+      text = "";
+      for (int unsigned i = 0; i < count; i++)
+        text = {text, $sformatf("%02h", wfec_tb_top.u_axi.read_byte(addr + i))};
+      $display("RACE mem %0h %s", addr, text);
+    endtask
+
+    task race_report();
+      logic [31:0] values[6];
+      logic [APB_AW-1:0] addrs[6] = '{
+          REG_STATUS,
+          REG_DESC_HEAD,
+          REG_CPL_TAIL,
+          REG_IRQ_STATUS,
+          REG_FATAL_INFO,
+          REG_FATAL_ADDR
+      };
+      foreach (addrs[i]) bus.read_ok(addrs[i], values[i]);
+      $display("RACE regs %0h %0h %0h %0h %0h %0h", values[0], values[1], values[2], values[3],
+               values[4], values[5]);
+      foreach (wfec_tb_top.u_axi.ar_log[i])
+        $display(
+            "RACE ar %0d %0d %0h",
+            wfec_tb_top.u_axi.ar_req_log[i].cycle - race_start,
+            wfec_tb_top.u_axi.ar_log[i].cycle - race_start,
+            wfec_tb_top.u_axi.ar_log[i].addr
+        );
+      foreach (wfec_tb_top.u_axi.aw_log[i])
+        $display(
+            "RACE aw %0d %0d %0h",
+            wfec_tb_top.u_axi.aw_req_log[i].cycle - race_start,
+            wfec_tb_top.u_axi.aw_log[i].cycle - race_start,
+            wfec_tb_top.u_axi.aw_log[i].addr
+        );
+      foreach (wfec_tb_top.u_axi.b_log[i])
+        $display(
+            "RACE b %0d %0h %0d",
+            wfec_tb_top.u_axi.b_log[i].cycle - race_start,
+            wfec_tb_top.u_axi.b_log[i].addr,
+            wfec_tb_top.u_axi.b_log[i].resp
+        );
+      foreach (wfec_tb_top.u_axi.r_log[i])
+        if (wfec_tb_top.u_axi.r_log[i].resp != 2'b00)
+          $display(
+              "RACE r %0d %0h %0d",
+              wfec_tb_top.u_axi.r_log[i].cycle - race_start,
+              wfec_tb_top.u_axi.r_log[i].addr,
+              wfec_tb_top.u_axi.r_log[i].resp
+          );
+      foreach (wfec_tb_top.u_axi.w0_log[i])
+        $display(
+            "RACE w0 %0d %0h",
+            wfec_tb_top.u_axi.w0_log[i].cycle - race_start,
+            wfec_tb_top.u_axi.w0_log[i].addr
+        );
+      $display("RACE end %0d", cycle - race_start);
+      checks++;
     endtask
 
     task do_cfg(wfec_tb_record record);
@@ -454,7 +619,8 @@ module wfec_tb_runner
       end
 
       if (distance == 0) begin
-        if (!irq_mode) return;
+        // the race checker reads the halt and the abort miss from the final registers
+        if (!irq_mode || race_mode) return;
         bus.read_ok(REG_IRQ_STATUS, status);
         if (status[IRQ_BIT_FATAL] && halt_expected && !halt_checked) begin
           // the halt record checks and clears it
@@ -481,6 +647,13 @@ module wfec_tb_runner
         logic [31:0] base;
         slot = int'(cpl_head) & (ring_size() - 1);
         base = cpl_base + RECORD_BYTES * slot;
+        if (race_mode) begin
+          $display("RACE cpl %0h %0h %0h %0h %0h %0d", slot, wfec_tb_top.u_axi.read_word(base),
+                   wfec_tb_top.u_axi.read_word(base + 4), wfec_tb_top.u_axi.read_word(base + 8),
+                   wfec_tb_top.u_axi.read_word(base + 12), cycle - race_start);
+          cpl_head = (cpl_head + 1) & ptr_mask();
+          continue;
+        end
         board.compare_cpl(slot, wfec_tb_top.u_axi.read_word(base), wfec_tb_top.u_axi.read_word(
                           base + 4), wfec_tb_top.u_axi.read_word(base + 8),
                           wfec_tb_top.u_axi.read_word(base + 12));
