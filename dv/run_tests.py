@@ -17,6 +17,8 @@ CASES = ROOT / 'dv' / 'tests' / 'cases'
 KNOWN = ROOT / 'dv' / 'tests' / 'known_failures.txt'
 GENERATOR = ROOT / 'dv' / 'model' / 'gen_scenario.py'
 FILELIST = ROOT / 'rtl' / 'wfec.f'
+# cases with a race key have timed events and are checked from the log
+RACE = ROOT / 'dv' / 'race_campaign.py'
 
 TB_DIR = ROOT / 'dv' / 'tb'
 # wfec_tb_cover.sv joins the build once it is there
@@ -210,13 +212,29 @@ def generate(case):
     if not GENERATOR.exists():
         return None, 'MISSING', f'no generator {GENERATOR.relative_to(ROOT)}'
     out = BUILD / f'{case}.scn'
-    done = subprocess.run([sys.executable, str(GENERATOR), str(path), '-o',
-                           str(out)],
+    generator = [str(RACE), 'gen'] if is_race(case) else [str(GENERATOR)]
+    done = subprocess.run([sys.executable] + generator + [str(path), '-o',
+                                                          str(out)],
                           cwd=ROOT, capture_output=True, text=True)
     if done.returncode != 0 or not out.exists():
         lines = (done.stderr or done.stdout).strip().splitlines()
         return None, 'GENFAIL', lines[-1] if lines else 'generator failed'
     return out, None, None
+
+
+def is_race(case):
+    path = CASES / f'{case}.json'
+    return path.exists() and 'race' in json.loads(path.read_text())
+
+
+def check_race(case, log):
+    done = subprocess.run([sys.executable, str(RACE), 'check',
+                           str(CASES / f'{case}.json'), str(log)],
+                          cwd=ROOT, capture_output=True, text=True)
+    if done.returncode == 0:
+        return 'PASS', ''
+    lines = (done.stdout + done.stderr).strip().splitlines()
+    return 'FAIL', lines[0][:200] if lines else 'race check failed'
 
 
 def run_test(name, binaries, seed, timeout):
@@ -243,6 +261,8 @@ def run_test(name, binaries, seed, timeout):
         return status, detail, time.monotonic() - started
     status, detail, _ = simulate(
         tb, common + ['+test=scenario', f'+scn={scn}'] + extra, log, timeout)
+    if status == 'PASS' and is_race(case):
+        status, detail = check_race(case, log)
     return status, detail, time.monotonic() - started
 
 
