@@ -537,3 +537,95 @@ case              what it adds
                   stalls of 72 to 87 % on every channel, polled, and a DECERR
                   load of a Viterbi job in a ring of four
 ================  ============================================================
+
+
+Race cases
+----------
+
+A race case is a case file with the key ``race``. Besides its jobs and bus
+error ranges it lists register writes at given cycles, counted from the first
+of them: doorbells, ``ABORT``, ``ERR_INJECT`` and ``WDOG_LIMIT``. Its outcome
+depends on timing, so the testbench does not compare its records. It prints
+every record, every register write with the cycle of its access, every AXI
+address with the first cycle of its valid and the cycle of its handshake,
+every error response and the final bytes of each job's buffers.
+``dv/race_campaign.py`` then checks the log against the rules below, with the
+expected data and fields from the model. ``dv/run_tests.py`` runs the race
+cases in ``dv/tests/cases/`` like any other case.
+
+==========================  ===================================================
+record or event             accepted when
+==========================  ===================================================
+``err_code`` 0              fields, output bytes and HARQ bytes equal the
+                            model, the job had no error response, and an
+                            ``ABORT`` of it came after its last response or
+                            before its descriptor read and set the abort miss
+bus error                   its detail is that of the job's first error
+                            response, and no ``ABORT`` of the job came at an
+                            earlier edge
+abort                       an ``ABORT`` of the job came after its doorbell and
+                            before its record, no error response of the job
+                            came at an earlier edge, and the step agrees with
+                            the bursts issued before the abort
+parity error, watchdog      an injection of that group, or a nonzero limit
+                            that the job could reach, came before every other
+                            stop of the job
+stopped job                 no read address valid later than the edge after
+                            the stop, and at most two write bursts after it,
+                            each within three cycles of the stop or two of an
+                            address handshake or write response of the job
+``harq_written``            0 with no HARQ burst and the buffer unchanged, 1
+                            after a HARQ burst with every byte old or new, 2
+                            with the whole buffer new
+records                     one per posted job in ring order, each within
+                            2,000 cycles of its stop or of the record ahead,
+                            and after a halt none from its pointer on, with a
+                            cause and address that a completion error, a group
+                            10 injection or a watchdog limit can explain
+abort miss                  set after an ``ABORT`` of an index not posted or
+                            already completed, and only when an ``ABORT`` may
+                            have missed
+==========================  ===================================================
+
+Causes stamped at the same clock edge are accepted in either order, because
+the specification does not order them. The campaign draws a job mix, bus
+errors and doorbells from each seed and runs it once. It then places one to
+four aborts, injections and watchdog limits within a few cycles of moments of
+that run (an error response, a write burst, a descriptor read, a record
+write) and runs it again. It runs outside CI, for example for an hour on two
+simulations with ``python3 dv/race_campaign.py run --minutes 60 -j 2``, and
+leaves each failing seed's case in ``build/race/``.
+``python3 dv/race_campaign.py selftest CASE LOG`` breaks one rule at a time in
+a passing log and shows that the checker rejects it.
+
+=====================================  ========================================
+case                                   race
+=====================================  ========================================
+``race_abort_before_load_error``       ``ABORT`` one cycle before the job's
+                                       load DECERR, which must give the abort
+``race_abort_at_record_end``           ``ABORT`` one cycle after the job's
+                                       last write response, before its record
+                                       is formed, beside a group 6 parity
+                                       error and a watchdog expiry in a
+                                       write-back
+``race_wdog_writeback_cpl_halt``       watchdog expiry in a write-back ahead
+                                       of a DECERR and an ``ABORT`` of the
+                                       job, a group 4 parity error, and a
+                                       completion write error that halts the
+                                       engine
+``race_inject_output_abort``           group 9 injection into an output
+                                       write, then SLVERR on the same write
+                                       and an ``ABORT`` one cycle later
+``race_doorbell_at_fetch``             doorbells in the cycles of descriptor
+                                       reads, an ``ABORT`` of a HARQ
+                                       write-back, and an ``ABORT`` four
+                                       cycles after a job's SLVERR
+``race_abort_with_error_drain_halt``   ``ABORT`` at the edge of the job's
+                                       DECERR, then a watchdog limit of 36
+                                       cycles that halts on the drain limit
+``race_abort_after_load_error``,       ``ABORT`` one cycle after the job's
+``race_abort_after_output_error``      bus error (known failures)
+``race_abort_first_load_read``,        read bursts after an abort or a load
+``race_load_error_late_read``,         or HARQ read error (known failures)
+``race_harq_read_error_late_read``
+=====================================  ========================================

@@ -44,12 +44,13 @@ READ_GRACE = 1
 
 # Interface, Errors: a stopped job makes no further requests, and write
 # bursts that the DMA has taken for the bus up to two cycles after the stop
-# still go out, their addresses following as AWREADY allows. A read's valid
-# may therefore rise at most READ_GRACE cycles after the stop. A write taken two
-# cycles after the stop shows its valid one cycle later, and one queued behind
-# a stalled address shows it in the cycle after that address is taken. At
-# most two write bursts are outstanding, so at most two follow the stop.
+# still go out, their addresses following as AWREADY allows. A write taken two
+# cycles after the stop shows its valid one cycle later. A taken burst can
+# also wait for a stalled address or for one of the two write slots, so a
+# later valid is accepted within QUEUED cycles of an address handshake or a
+# write response of the job after the stop, for at most two bursts.
 LATE_WRITE = 3
+QUEUED = 2
 LATE_WRITES = 2
 
 # Requirements: the record comes within 2,000 cycles of the error. Measured to
@@ -369,7 +370,10 @@ class Checker:
 
         bus = self.responses(entry)
         bus = [item for item in bus if fetch - TIE <= item[0] <= rec_aw_cycle]
-        aborts = [c for c, v in self.aborts if v == index and fetch - TIE <= c <= rec_aw_cycle]
+        # DESC_HEAD may advance well before the descriptor's read valid, so an
+        # ABORT can stop a job from the cycle after its doorbell
+        posted = min((c for c, v in self.posts if v > index), default=0)
+        aborts = [c for c, v in self.aborts if v == index and posted < c <= rec_aw_cycle]
         stop = None
 
         # outcomes the specification allows, given the causes seen
@@ -379,9 +383,12 @@ class Checker:
                 self.fail(f'{name}: no error, but an error response at {bus[0][0]} '
                           f'(detail {bus[0][1]:x}) on its own burst')
             for cycle in aborts:
-                if not self.after_formed(entry, cycle):
+                if not (self.after_formed(entry, cycle) or cycle <= fetch + TIE):
                     self.fail(f'{name}: no error, but ABORT at {cycle} while its '
                               'responses were still due')
+                elif not self.log['regs'][3] & 4:
+                    self.fail(f'{name}: no error after an ABORT at {cycle}, '
+                              'and no abort miss')
             return max(previous_b, rec_b_cycle)
 
         self.check_error_fields(entry, w0, name)
@@ -549,15 +556,15 @@ class Checker:
                       f'with valid {late[0][0] - stop} cycles after the stop')
         bursts = self.requests(entry, 'aw', regions)
         taken = [item for item in bursts if item[0] > stop]
-        previous = None
-        for item in bursts:
+        freed = [item[1] for item in bursts if item[1] >= stop] + \
+            [b[0] for b in self.log['b'] if b[0] >= stop and
+             any(inside(b[1], region) for region in regions[1:])]
+        for item in taken:
             if item[0] > stop + LATE_WRITE and \
-                    not (previous and previous[0] <= stop + LATE_WRITE and
-                         item[0] <= previous[1] + 1):
+                    not any(0 < item[0] - cycle <= QUEUED for cycle in freed):
                 self.fail(f'{name}: stopped at {stop}, write burst {item[2]:x} '
                           f'with valid {item[0] - stop} cycles after the stop')
                 break
-            previous = item
         if len(taken) > LATE_WRITES:
             self.fail(f'{name}: stopped at {stop}, {len(taken)} write bursts after it')
 
@@ -617,6 +624,10 @@ def check_log(case, text):
     return problems
 
 
+def checker_aborts(log):
+    return [(c, v) for a, v, e, c in log['apb'] if a == ACTIONS['abort']]
+
+
 def tamperings(case, text):
     # the same log with one rule broken at a time, for the checker's own test
     _, plan, _ = build(case)
@@ -646,6 +657,27 @@ def tamperings(case, text):
         words = lines[failed[0]].split()
         yield 'no error on a stopped job', edit(failed[0], 3, f'{int(words[3], 16) & ~0xF000:x}')
         yield 'detail of a stopped job', edit(failed[0], 4, f'{int(words[4], 16) ^ 0x40:x}')
+    log = parse_log(text)
+    checker = Checker(case, plan, [], log)
+    for i in failed:
+        words = lines[i].split()
+        w0 = int(words[3], 16)
+        job = plan[int(words[2], 16)]
+        responses = checker.responses(job)
+        aborts = [c for c, v in checker_aborts(log) if v == job['index']]
+        if (w0 >> 12) & 0xF == 5 and responses:
+            bus = f'{w0 & ~0xF000 | 1 << 12:x}'
+            yield 'the bus error of a job aborted first', edit(
+                i, 3, bus).replace(' '.join(words[:3] + [bus, words[4]]),
+                                   ' '.join(words[:3] + [bus, f'{responses[0][1]:x}']))
+        if (w0 >> 12) & 0xF == 1 and aborts:
+            abort = f'{w0 & ~0xF000 | 5 << 12:x}'
+            yield 'the abort of a job with an earlier bus error', edit(
+                i, 3, abort).replace(' '.join(words[:3] + [abort, words[4]]),
+                                     ' '.join(words[:3] + [abort, '1']))
+    regs = [i for i, line in enumerate(lines) if line.startswith('RACE regs ')]
+    if regs and int(lines[regs[0]].split()[5], 16) & 4:
+        yield 'the abort miss bit', edit(regs[0], 5, f'{int(lines[regs[0]].split()[5], 16) & ~4:x}')
     if records:
         yield 'a record lost', '\n'.join(line for i, line in enumerate(lines)
                                           if i != records[-1]) + '\n'
