@@ -2,7 +2,6 @@
 import argparse
 import concurrent.futures
 import json
-import os
 import random
 import subprocess
 import sys
@@ -46,9 +45,10 @@ READ_GRACE = 1
 # bursts that the DMA has taken for the bus up to two cycles after the stop
 # still go out, their addresses following as AWREADY allows. A write taken two
 # cycles after the stop shows its valid one cycle later. A taken burst can
-# also wait for a stalled address or for one of the two write slots, so a
-# later valid is accepted within QUEUED cycles of an address handshake or a
-# write response of the job after the stop, for at most two bursts.
+# also wait for a stalled address or for one of the two write slots, which
+# another job's burst may hold, so a later valid is accepted within QUEUED
+# cycles of any address handshake or write response after the stop, for at
+# most two bursts.
 LATE_WRITE = 3
 QUEUED = 2
 LATE_WRITES = 2
@@ -374,6 +374,8 @@ class Checker:
         # ABORT can stop a job from the cycle after its doorbell
         posted = min((c for c, v in self.posts if v > index), default=0)
         aborts = [c for c, v in self.aborts if v == index and posted < c <= rec_aw_cycle]
+        # one at or after the read valid finds the job fetched, so it cannot miss
+        fetched = [c for c in aborts if c >= fetch]
         stop = None
 
         # outcomes the specification allows, given the causes seen
@@ -411,7 +413,7 @@ class Checker:
                     self.fail(f'{name}: detail {detail:x}, first error response '
                               f'at {first} has {bus[0][1]:x}')
                 stop = min((c for c, d in bus if d == detail), default=first)
-                early = [c for c in aborts if c < stop - ORDER]
+                early = [c for c in fetched if c < stop - ORDER]
                 if early:
                     self.fail(f'{name}: bus error at {stop}, but ABORT at '
                               f'{early[0]} came first')
@@ -433,7 +435,7 @@ class Checker:
             else:
                 armed = groups[0][0]
                 early = [c for c, _ in bus if c < armed - TIE] + \
-                    [c for c in aborts if c < armed - TIE]
+                    [c for c in fetched if c < armed - TIE]
                 if early:
                     self.fail(f'{name}: parity error armed at {armed}, but the '
                               f'job stopped at {early[0]}')
@@ -443,7 +445,7 @@ class Checker:
                 self.fail(f'{name}: watchdog with no limit it could reach')
             else:
                 early = [c for c, _ in bus if c < soonest - TIE] + \
-                    [c for c in aborts if c < soonest - TIE]
+                    [c for c in fetched if c < soonest - TIE]
                 if early:
                     self.fail(f'{name}: watchdog no sooner than {soonest}, but '
                               f'the job stopped at {early[0]}')
@@ -556,9 +558,8 @@ class Checker:
                       f'with valid {late[0][0] - stop} cycles after the stop')
         bursts = self.requests(entry, 'aw', regions)
         taken = [item for item in bursts if item[0] > stop]
-        freed = [item[1] for item in bursts if item[1] >= stop] + \
-            [b[0] for b in self.log['b'] if b[0] >= stop and
-             any(inside(b[1], region) for region in regions[1:])]
+        freed = [item[1] for item in self.log['aw'] if item[1] >= stop] + \
+            [b[0] for b in self.log['b'] if b[0] >= stop]
         for item in taken:
             if item[0] > stop + LATE_WRITE and \
                     not any(0 < item[0] - cycle <= QUEUED for cycle in freed):
