@@ -69,11 +69,13 @@ module wfec_ctrl
     input  stage_result_t [WB_UNITS-1:0]      i_wb_result,
     input  logic          [WB_UNITS-1:0][3:0] i_wb_parity,
 
-    // error capture of the dma's job clients
-    input logic       i_load_err,
-    input logic [1:0] i_load_resp,
-    input logic       i_hrd_err,
-    input logic [1:0] i_hrd_resp,
+    // read bursts of the job in Load, held once it stops, and their first error responses
+    output logic       o_rd_stop,
+    input  logic       i_load_err_now,
+    input  logic       i_hrd_err_now,
+    input  logic [1:0] i_rd_err_resp,
+
+    // error capture of the dma's write clients
     input logic       i_out_err,
     input logic [1:0] i_out_resp,
     input logic       i_out_parity,
@@ -332,25 +334,24 @@ module wfec_ctrl
   );
 
   wfec_ctrl_err u_err (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_load_err   (i_load_err),
-      .i_load_resp  (i_load_resp),
-      .i_hrd_err    (i_hrd_err),
-      .i_hrd_resp   (i_hrd_resp),
-      .i_out_err    (i_out_err),
-      .i_out_resp   (i_out_resp),
-      .i_out_parity (i_out_parity),
-      .i_hwr_err    (i_hwr_err),
-      .i_hwr_resp   (i_hwr_resp),
-      .i_hwr_parity (i_hwr_parity),
-      .o_load_err   (load_err),
-      .o_load_detail(load_err_detail),
-      .o_wb_err     (wb_err),
-      .o_wb_code    (wb_err_code),
-      .o_wb_detail  (wb_err_detail),
-      .o_wb_same    (wb_err_same),
-      .o_wb_client  (wb_err_client)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_load_err_now(i_load_err_now),
+      .i_hrd_err_now (i_hrd_err_now),
+      .i_rd_err_resp (i_rd_err_resp),
+      .i_out_err     (i_out_err),
+      .i_out_resp    (i_out_resp),
+      .i_out_parity  (i_out_parity),
+      .i_hwr_err     (i_hwr_err),
+      .i_hwr_resp    (i_hwr_resp),
+      .i_hwr_parity  (i_hwr_parity),
+      .o_load_err    (load_err),
+      .o_load_detail (load_err_detail),
+      .o_wb_err      (wb_err),
+      .o_wb_code     (wb_err_code),
+      .o_wb_detail   (wb_err_detail),
+      .o_wb_same     (wb_err_same),
+      .o_wb_client   (wb_err_client)
   );
 
   wfec_ctrl_seq #(
@@ -381,6 +382,7 @@ module wfec_ctrl
       .o_load_job       (o_load_job),
       .o_port_half      (o_port_half),
       .o_load_flush     (o_load_flush),
+      .o_load_stop      (o_rd_stop),
       .i_load_done      (i_load_done),
       .i_load_result    (i_load_result),
       .i_load_err       (load_err),

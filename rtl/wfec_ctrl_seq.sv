@@ -36,6 +36,7 @@ module wfec_ctrl_seq
     output job_t                o_load_job,
     output logic                o_port_half,
     output logic                o_load_flush,
+    output logic                o_load_stop,
     input  logic                i_load_done,
     input  stage_result_t       i_load_result,
     input  logic                i_load_err,
@@ -500,6 +501,14 @@ module wfec_ctrl_seq
     o_busy = 1'b0;
     for (int h = 0; h < HALVES; h++) begin
       if (busy_r[h] && pend_r[h] != '0) o_busy = 1'b1;
+    end
+  end
+
+  // the dma holds the read bursts of a job stopped in Load from the cycle after the stop
+  always_comb begin
+    o_load_stop = 1'b0;
+    for (int h = 0; h < HALVES; h++) begin
+      if (busy_r[h] && step_r[h] == STEP_LOAD && err_r[h] != ERR_NONE) o_load_stop = 1'b1;
     end
   end
 

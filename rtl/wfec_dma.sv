@@ -75,6 +75,12 @@ module wfec_dma
     output logic         [1:0] o_hrd_resp,
     input  logic               i_hrd_flush,
 
+    // stop of the job in Load, first error responses of its reads for the controller
+    input  logic       i_rd_stop,
+    output logic       o_load_err_now,
+    output logic       o_hrd_err_now,
+    output logic [1:0] o_rd_err_resp,
+
     // completion write
     input  logic                  i_cpl_req_valid,
     input  dma_req_t              i_cpl_req,
@@ -204,6 +210,10 @@ module wfec_dma
       .o_hrd_err        (o_hrd_err),
       .o_hrd_resp       (o_hrd_resp),
       .i_hrd_flush      (i_hrd_flush),
+      .i_stop           (i_rd_stop),
+      .o_load_err_now   (o_load_err_now),
+      .o_hrd_err_now    (o_hrd_err_now),
+      .o_err_resp       (o_rd_err_resp),
       .i_inject         (i_inject_group == GRP_DMA && !inject_taken_r),
       .o_inject_taken   (rd_inject_taken)
   );

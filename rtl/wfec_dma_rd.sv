@@ -57,6 +57,12 @@ module wfec_dma_rd
     output logic         [1:0] o_hrd_resp,
     input  logic               i_hrd_flush,
 
+    // stop of the job in Load, first error responses of its reads
+    input  logic       i_stop,
+    output logic       o_load_err_now,
+    output logic       o_hrd_err_now,
+    output logic [1:0] o_err_resp,
+
     // parity injection into both buffers
     input  logic i_inject,
     output logic o_inject_taken
@@ -98,6 +104,7 @@ module wfec_dma_rd
   logic desc_busy;
   logic load_inject_taken;
   logic hrd_inject_taken;
+  logic job_stop;
 
   // clients
   wfec_dma_split #(
@@ -137,10 +144,12 @@ module wfec_dma_rd
       .i_flush       (i_load_flush),
       .i_inject      (i_inject),
       .o_inject_taken(load_inject_taken),
+      .o_err_now     (o_load_err_now),
       .o_burst_valid (burst_valid[RD_LOAD]),
       .o_burst_addr  (burst_addr[RD_LOAD]),
       .o_burst_len   (burst_len[RD_LOAD]),
       .o_burst_final (burst_final[RD_LOAD]),
+      .i_burst_stop  (job_stop),
       .i_burst_take  (take[RD_LOAD]),
       .i_rx_valid    (rx_valid[RD_LOAD]),
       .i_rx_data     (r_data_r),
@@ -169,10 +178,12 @@ module wfec_dma_rd
       .i_flush       (i_hrd_flush),
       .i_inject      (i_inject),
       .o_inject_taken(hrd_inject_taken),
+      .o_err_now     (o_hrd_err_now),
       .o_burst_valid (burst_valid[RD_HRD]),
       .o_burst_addr  (burst_addr[RD_HRD]),
       .o_burst_len   (burst_len[RD_HRD]),
       .o_burst_final (burst_final[RD_HRD]),
+      .i_burst_stop  (job_stop),
       .i_burst_take  (take[RD_HRD]),
       .i_rx_valid    (rx_valid[RD_HRD]),
       .i_rx_data     (r_data_r),
@@ -182,6 +193,11 @@ module wfec_dma_rd
   );
 
   assign o_inject_taken = load_inject_taken || hrd_inject_taken;
+
+  // The load and HARQ reads belong to the job in Load. Its first error response holds both
+  // clients in its own cycle, before the controller's stop is registered.
+  assign job_stop = i_stop || o_load_err_now || o_hrd_err_now;
+  assign o_err_resp = r_resp_r;
 
   // address channel, round robin over descriptor, load and harq read
   wfec_dma_addr #(
@@ -279,6 +295,9 @@ module wfec_dma_rd
   // outstanding limits
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sva_open) <= AXI_MAX_RD);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rq_count) >= 32'(sva_open));
+
+  // a stopped job issues no further read
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_stop |-> !take[RD_LOAD] && !take[RD_HRD]);
 
   // responses match what was issued
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_r |-> !rq_empty);

@@ -21,12 +21,14 @@ module wfec_dma_rdc
     input  logic               i_flush,
     input  logic               i_inject,
     output logic               o_inject_taken,
+    output logic               o_err_now,
 
     // burst issue
     output logic              o_burst_valid,
     output logic [AXI_AW-1:0] o_burst_addr,
     output logic [ LEN_W-1:0] o_burst_len,
     output logic              o_burst_final,
+    input  logic              i_burst_stop,
     input  logic              i_burst_take,
 
     // returning beats
@@ -97,7 +99,8 @@ module wfec_dma_rdc
   );
 
   // space is reserved at issue, so every returning beat has a slot
-  assign o_burst_valid = split_busy && !flushing_r && (32'(credit_r) + 32'(o_burst_len) < DEPTH);
+  assign o_burst_valid = split_busy && !flushing_r && !i_burst_stop &&
+      (32'(credit_r) + 32'(o_burst_len) < DEPTH);
 
   // receive
   assign push = i_rx_valid && !flushing_r && !flush;
@@ -202,8 +205,11 @@ module wfec_dma_rdc
   end
 
   assign o_done = done_r;
-  assign o_err  = err_r;
+  assign o_err = err_r;
   assign o_resp = resp_r;
+
+  // first error response of the request, in the cycle after its handshake
+  assign o_err_now = i_rx_valid && i_rx_resp[1] && !err_r;
 
 `ifndef SYNTHESIS
   // no beat to a client without room
@@ -215,6 +221,9 @@ module wfec_dma_rdc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_end |-> bursts_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_burst_take |-> 32'(bursts_r) < AXI_MAX_RD);
+
+  // the error capture holds an error response, which the rate de-matcher reports
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_r |-> resp_r[1]);
 `endif
 
   if (DEPTH < AXI_MAX_BEATS) begin : g_depth_check

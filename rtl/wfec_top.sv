@@ -77,6 +77,8 @@ module wfec_top
   logic hrd_req_valid, hrd_req_ready, hrd_beat_valid, hrd_beat_ready;
   logic hrd_done, hrd_err, hrd_flush;
   logic [1:0] hrd_resp;
+  logic rd_stop, load_err_now, hrd_err_now;
+  logic [1:0] rd_err_resp;
   dma_req_t hrd_req;
   dma_rd_beat_t hrd_beat;
 
@@ -209,10 +211,10 @@ module wfec_top
       .i_wb_done        (wb_done),
       .i_wb_result      (wb_result),
       .i_wb_parity      (wb_parity),
-      .i_load_err       (load_err),
-      .i_load_resp      (load_resp),
-      .i_hrd_err        (hrd_err),
-      .i_hrd_resp       (hrd_resp),
+      .i_load_err_now   (load_err_now),
+      .i_hrd_err_now    (hrd_err_now),
+      .i_rd_err_resp    (rd_err_resp),
+      .o_rd_stop        (rd_stop),
       .i_out_err        (out_err),
       .i_out_resp       (out_resp),
       .i_out_parity     (out_parity),
@@ -287,6 +289,10 @@ module wfec_top
       .o_hrd_err        (hrd_err),
       .o_hrd_resp       (hrd_resp),
       .i_hrd_flush      (hrd_flush),
+      .i_rd_stop        (rd_stop),
+      .o_load_err_now   (load_err_now),
+      .o_hrd_err_now    (hrd_err_now),
+      .o_rd_err_resp    (rd_err_resp),
       .i_cpl_req_valid  (cpl_req_valid),
       .i_cpl_req        (cpl_req),
       .o_cpl_req_ready  (cpl_req_ready),

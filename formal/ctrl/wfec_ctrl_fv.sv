@@ -37,10 +37,9 @@ module wfec_ctrl_fv
     input logic          [  WB_UNITS-1:0][3:0] i_wb_parity,
 
     // error capture of the job clients, free
-    input logic       i_load_err,
-    input logic [1:0] i_load_resp,
-    input logic       i_hrd_err,
-    input logic [1:0] i_hrd_resp,
+    input logic       i_load_err_now,
+    input logic       i_hrd_err_now,
+    input logic [1:0] i_rd_err_resp,
     input logic       i_out_err,
     input logic [1:0] i_out_resp,
     input logic       i_out_parity,
@@ -72,7 +71,7 @@ module wfec_ctrl_fv
   logic chk_start;
   logic [K_W-1:0] chk_kn, chk_p0;
   logic [3:0][K_W-1:0] chk_q;
-  logic load_start, port_half, load_flush;
+  logic load_start, port_half, load_flush, rd_stop;
   job_t load_job, exec_job, wb_job;
   logic [EXEC_UNITS-1:0] exec_start;
   logic exec_half, exec_flush;
@@ -134,10 +133,10 @@ module wfec_ctrl_fv
       .i_wb_done        (i_wb_done),
       .i_wb_result      (i_wb_result),
       .i_wb_parity      (i_wb_parity),
-      .i_load_err       (i_load_err),
-      .i_load_resp      (i_load_resp),
-      .i_hrd_err        (i_hrd_err),
-      .i_hrd_resp       (i_hrd_resp),
+      .i_load_err_now   (i_load_err_now),
+      .i_hrd_err_now    (i_hrd_err_now),
+      .i_rd_err_resp    (i_rd_err_resp),
+      .o_rd_stop        (rd_stop),
       .i_out_err        (i_out_err),
       .i_out_resp       (i_out_resp),
       .i_out_parity     (i_out_parity),
