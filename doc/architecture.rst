@@ -105,8 +105,8 @@ module                contents
 ``wfec_ctrl_fetch``   descriptor prefetch of up to four entries, descriptor bus
                       errors, abort and drain limit of fetched entries
 ``wfec_ctrl_admit``   field decode, admission checks, interleaver check
-``wfec_ctrl_err``     registered error capture of the DMA's load, HARQ read,
-                      output and HARQ write clients, one strobe per new error
+``wfec_ctrl_err``     first error of the DMA's load, HARQ read, output and
+                      HARQ write requests, one strobe per request
 ``wfec_ctrl_seq``     Load, Execute and Write-back over the two buffer halves,
                       watchdog, abort and drain limit of jobs in a step
 ``wfec_ctrl_cpl``     four-entry record buffer and completion writer
@@ -136,10 +136,16 @@ holds admission and step moves for that cycle, so a job never passes from one
 part to the next while the abort is decided.
 
 A job's error is taken in the cycle it is seen, not with the done of the unit,
-which comes only after the outstanding bursts have returned. A read or write
-error response and a failed write word reach ``wfec_ctrl_seq`` from the DMA's
-error capture one cycle after the DMA records them, and are charged to the job
-in the Load or Write-back step. The parity errors that the rate de-matcher finds
+which comes only after the outstanding bursts have returned. The DMA shares the
+controller's layout part, so the first error response of a load or HARQ read
+request reaches ``wfec_ctrl_seq`` from the DMA's read data register, and a
+write error response or a failed write word from the write client's capture, in
+the cycle after the response. An ``ABORT`` write or a watchdog expiry in that
+same cycle therefore loses to the error. The errors are charged to the job in
+the Load or Write-back step. Once the job in Load has stopped, the sequencer
+holds both read clients of the DMA, which issue no further burst of the
+request, and the DMA holds them itself in the cycle of a first error response.
+A flush still has to pass through the rate de-matcher to end the request. The parity errors that the rate de-matcher finds
 in its load or its write-back are taken from its result while the step runs.
 The Execute units show the failed RAM group on a port decided by their own
 registers, and the controller takes it in the cycle it appears. The Viterbi unit

@@ -714,14 +714,25 @@ client 0. Index and opcode of such a record come from the ring index and from
 the opcode bits of the data received, which may be unreliable.
 
 A job that is stopped makes no further requests, waits for the responses of the
-bursts it has outstanding, and then leaves its step. Write bursts that the DMA
-has taken for the bus up to two cycles after the stop still go out, and their
-addresses may follow as ``AWREADY`` allows. Its completion record follows in
-ring order. The record of a stopped job is formed within 64 cycles after the
-later of the stop and its last outstanding response. A TC_DEC job stopped in
-Execute first runs the address stream of its half-iteration to its end, so its
-record is formed within M + 64 cycles of the stop. A job rejected
+bursts it has outstanding, and then leaves its step. Its completion record
+follows in ring order. The record of a stopped job is formed within 64 cycles
+after the later of the stop and its last outstanding response. A TC_DEC job
+stopped in Execute first runs the address stream of its half-iteration to its
+end, so its record is formed within M + 64 cycles of the stop. A job rejected
 at admission makes no bus transfer.
+
+A read address of a stopped job can become valid in the cycle after the stop,
+because it was issued before the stop was seen, and never later. A parity error
+that the rate de-matcher finds in the load reaches the DMA one cycle later, so
+the last read address can then become valid two cycles after the word is read. Write bursts
+that the DMA has issued to its address channel up to two cycles after the stop
+still go out, their addresses as ``AWREADY`` allows. The rest of a decoder's
+output request (TC_DEC or CC_DEC) also goes out if the DMA has taken its last
+beat when the stop reaches the decoder, because the request is then no longer
+flushed. Each of those bursts is issued once one of the two write slots is free,
+and bursts of other requests may hold them, so its address can follow the stop
+by as long as their responses take. The output buffer holds 16 beats, so these
+are at most two bursts.
 
 DMA buffer parity
 ~~~~~~~~~~~~~~~~~

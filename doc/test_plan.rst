@@ -635,8 +635,9 @@ case                                   race
                                        DECERR, then a watchdog limit of 36
                                        cycles that halts on the drain limit
 ``race_abort_after_load_error``,       ``ABORT`` one cycle after the job's
-``race_abort_after_output_error``      bus error (known failures)
+``race_abort_after_output_error``      bus error, which must give the bus
+                                       error
 ``race_abort_first_load_read``,        read bursts after an abort or a load
-``race_load_error_late_read``,         or HARQ read error (known failures)
-``race_harq_read_error_late_read``
+``race_load_error_late_read``,         or HARQ read error, none valid later
+``race_harq_read_error_late_read``     than the edge after the stop
 =====================================  ========================================
