@@ -160,12 +160,16 @@ module wfec_tb_top;
       .apb    (apb)
   );
 
+  // The gate-level build leaves the error tests out, because they read names inside the engine
+  // that a netlist does not keep.
+`ifndef WFEC_GLS
   wfec_tb_err u_err (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_irq  (irq),
       .apb    (apb)
   );
+`endif
 
   // reset control
   bit reset_probe = 1'b0;
@@ -248,7 +252,11 @@ module wfec_tb_top;
         u_runner.run_file(scenario_file);
       end
     end else if (test_name.len() > 12 && test_name.substr(0, 11) == "builtin_err_") begin
+`ifdef WFEC_GLS
+      $fatal(1, "ERROR %s is an error test, which cannot run on a gate-level netlist", test_name);
+`else
       u_err.run(test_name);
+`endif
     end else begin
       u_directed.run(test_name);
     end

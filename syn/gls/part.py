@@ -23,12 +23,6 @@ TESTS = {
 }
 DEFAULT_TESTS = ['tc_k40', 'cc_k40']
 
-# instances of wfec_top that the error tests reach into, with their stand-ins
-PROBES = {'u_iter': 'wfec_gls_iter_probe', 'u_dma': 'wfec_gls_dma_probe'}
-
-# nets of wfec_top that the error tests reach into, with the unit pins that carry them
-NETS = {'load_stage_done': [('u_ratedm', 'o_done'), ('u_ctrl', 'i_load_done')]}
-
 # One-bit payload outputs are left out of the reset check, because they are registers without
 # reset that only their qualifier (the value here) makes valid.
 PAYLOAD = {
@@ -274,17 +268,6 @@ def wrapper(top, ports, cut, source, joins):
     if assigns:
         lines += ['', '  // joins that the cut dropped'] + assigns
     lines += units
-    if top == 'wfec_top':
-        rtl_instances = {instance for _, instance in cut}
-        probes = [f'  {module} {instance} ();' for instance, module in PROBES.items()
-                  if instance not in rtl_instances]
-        for net, carriers in NETS.items():
-            carrier = next((f'{instance}_{pin}' for instance, pin in carriers
-                            if instance in rtl_instances), None)
-            if carrier:
-                probes.append(f'  wire {net} = {carrier};')
-        if probes:
-            lines += ['', '  // stand-ins for the names that the error tests reach into'] + probes
     lines += ['', '  initial begin'] + checks + ['  end', '', 'endmodule', '']
     return '\n'.join(lines)
 

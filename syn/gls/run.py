@@ -26,15 +26,13 @@ spec.loader.exec_module(runner)
 
 # the netlist and its wrapper take the place of the RTL, the PDK models the place of the macros
 netlist = str(args.netlist.resolve())
-probes = ['syn/gls/wfec_gls_ram_probe.sv', 'syn/gls/wfec_gls_iter_probe.sv',
-          'syn/gls/wfec_gls_dma_probe.sv']
 if args.wrapper:
     rtl = runner.rtl_files()
     if args.replace not in rtl:
         sys.exit(f'run.py: {args.replace} is not in the RTL file list')
-    files = [f for f in rtl if f != args.replace] + [netlist] + probes + [str(args.wrapper.resolve())]
+    files = [f for f in rtl if f != args.replace] + [netlist, str(args.wrapper.resolve())]
 else:
-    files = ['rtl/wfec_pkg.sv', netlist] + probes + ['syn/gls/wfec_top.sv']
+    files = ['rtl/wfec_pkg.sv', netlist, 'syn/gls/wfec_top.sv']
 runner.rtl_files = lambda: files
 verilator = []
 skip = False
@@ -48,6 +46,7 @@ for item in runner.VERILATOR:
     verilator.append(item)
 runner.VERILATOR = verilator + [
     '--build-jobs', str(args.jobs), '-Wno-lint', '-Wno-style', '+define+FUNCTIONAL',
+    '+define+WFEC_GLS',
     *[f'+define+{define}' for define in args.define],
     '-y', str(SRAM), '+libext+.v',
     str(SRAM / 'RM_IHPSG13_1P_core_behavioral_bm_bist.v'),

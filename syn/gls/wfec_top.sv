@@ -109,9 +109,4 @@ module wfec_top
       .o_irq    (o_irq)
   );
 
-  // The error tests of the testbench reach into wfec_iter and wfec_dma by name. These stand-ins
-  // let the testbench elaborate around the netlist. The gate-level run never starts those tests.
-  wfec_gls_iter_probe u_iter ();
-  wfec_gls_dma_probe u_dma ();
-
 endmodule
