@@ -302,10 +302,9 @@ is a known data corruption or hang.
   with any reference.
 - The AXI memory model accepts write data before the write address, so a test
   that holds only `AWREADY` does not stall the engine's write data.
-- The gate-level wrapper of `make gls` has no stand-in for the names that the
-  error tests read inside `wfec_vit` (`u_metric`, `fault`), `wfec_enc`,
-  `wfec_ctrl` and the turbo unit's write-back parity port, and `make gls` runs
-  only `tc_k40` and `cc_k40`.
+- No error test runs at the gate level, because the error tests read names
+  inside the units' RTL. `make gls` runs only scenario tests (`tc_k40` and
+  `cc_k40` on the whole engine, and those of `syn/README.md` on a layout part).
 - A halt's flush reaches the units one cycle after the halt's cause, so a job
   that gets no record can issue one more burst.
 

@@ -159,11 +159,14 @@ worst slacks of each submodule instance and of the unit's own registers (`top`).
 placement was not run. Both targets take `NUM_CORES`.
 
 `make gls` flattens the netlist of `make synth` with the cells' Liberty functions and runs the
-top-level tests `tc_k40` and `cc_k40` on it in Verilator with the PDK's SRAM models. The error
-tests of the testbench reach into `wfec_iter` and `wfec_dma` by name, so `gls/wfec_top.sv` wraps
-the netlist and adds stand-ins for those names. The same make target then simulates the reset
-from x in Icarus on the PDK's cell models and requires `o_irq`, the AXI valids and readies,
-`o_pready` and `o_pslverr` to be known for 64 cycles after reset.
+top-level tests `tc_k40` and `cc_k40` on it in Verilator with the PDK's SRAM models, through the
+wrapper `gls/wfec_top.sv`. The same make target then simulates the reset from x in Icarus on the
+PDK's cell models and requires `o_irq`, the AXI valids and readies, `o_pready` and `o_pslverr` to
+be known for 64 cycles after reset.
+
+The testbench is built for the gate level with `WFEC_GLS` defined, which leaves out its error
+tests (`builtin_err_*`) because they read registers and nets inside the units by hierarchical
+name. An error test asked for in such a build stops with `$fatal`.
 
 With `GLS_PART` set to a part of `config.mk` (for example `make gls GLS_PART=siso`), `gls/part.py`
 checks that part's netlist in the engine instead. The netlist is the part's `6_final.v` from `make
@@ -194,6 +197,5 @@ reset.
 Every part of `config.mk` can be checked this way. The check is functional only. It runs at zero
 delay without SDF, so it can find faults of synthesis, of the cut and of the netlist edits of the
 layout (buffers, resizing, clock tree, tie cells), but not timing faults, which are left to the
-static timing of `make pnr`. The error tests are not run, because they reach into RTL names by
-hierarchy. The units cut out of a part are built with their RTL's default parameters, so only
-parameters that change a port width are compared with the netlist.
+static timing of `make pnr`. The units cut out of a part are built with their RTL's default
+parameters, so only parameters that change a port width are compared with the netlist.
