@@ -283,7 +283,8 @@ Stops, errors and races
 -----------------------
 
 A later review of both blocks' RTL and layout constraints worked stops, errors
-and same-cycle accesses through the design and found the faults below. Each
+and same-cycle accesses through the design and found the faults S1 to S9
+below. The randomized race campaign (``doc/test_plan.rst``) found S10. Each
 was fixed in the RTL, the constraints or the specification, and each has the
 test named, which fails on the RTL before the fix.
 
@@ -346,9 +347,9 @@ test named, which fails on the RTL before the fix.
        late. Demodulator: an LLR write error waits for the request's last
        response.
      - medium
-     - The controller takes bus errors from the DMA's capture, and parity
-       errors of the load, Execute and write-back units, in the cycle they
-       are found. The drain timer starts at the first stop. The demodulator
+     - The controller takes bus errors in the cycle after their response,
+       and parity errors of the load, Execute and write-back units in the
+       cycle they are found. The drain timer starts at the first stop. The demodulator
        passes every LLR burst's response on at once.
      - ``builtin_err_first``, ``builtin_err_first_*``,
        ``builtin_err_drain_start``, ``builtin_err_drain_timer``,
@@ -383,5 +384,19 @@ test named, which fails on the RTL before the fix.
      - medium
      - Ports between parts split the period, outputs between parts come from
        registers of their own part, and the integration's load, drive and
-       uncertainty are set (``syn/README.md``).
-     - ``make pnr`` (not yet run on this RTL, see the README's known issues)
+       uncertainty are set (``syn/README.md``). The top level's gates are
+       merge modules, each in one part, and a cut part drops the wires that
+       join two other parts.
+     - ``make part-paths`` and its self-test, ``syn/tests/test_cut_joins.py``,
+       ``make pnr`` (see the README's known issues)
+   * - S10
+     - An ``ABORT`` one or two cycles after a job's first bus error response
+       gave code 5. Read bursts of a stopped job were still issued two to six
+       cycles after the stop.
+     - medium
+     - Bus errors are taken in the cycle after the response, and the DMA
+       issues no read burst of a job in its stop or in the cycle of its
+       first error response.
+     - ``race_abort_after_load_error``, ``race_abort_after_output_error``,
+       ``race_abort_first_load_read``, ``race_load_error_late_read``,
+       ``race_harq_read_error_late_read``
