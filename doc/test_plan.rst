@@ -641,3 +641,74 @@ case                                   race
 ``race_load_error_late_read``,         or HARQ read error, none valid later
 ``race_harq_read_error_late_read``     than the edge after the stop
 =====================================  ========================================
+
+Demodulator race cases
+----------------------
+
+A demodulator race case is a case file of ``dv/tests/cases/dmd/`` with the key
+``race``. It holds the case builder's bursts and bus error ranges, and its
+race events are script commands at given cycles: ``ABORT`` writes, each
+followed by a read and a clear of ``IRQ_STATUS``, ``CH_ENABLE`` falls,
+``DESC_TAIL`` moves and withdrawals, held write responses and ``ARREADY``,
+and descriptor slots rewritten a few cycles after their read. The testbench
+logs every address handshake with the first cycle of its valid, every read
+and write response, and every register write with the edge that ends it.
+``dv/dmd_race_campaign.py`` then checks the log, the reports and the LLR
+buffers against the rules below, with the clean reports and LLR bytes from
+the model. ``dv/run_dmd_tests.py`` runs these cases like any other case.
+
+==========================  ===================================================
+report or event             accepted when
+==========================  ===================================================
+status 0                    every field and LLR byte equals the model, and
+                            every cause of the burst may have missed it
+first cause                 the status is that of a cause that may have come
+                            first (an LLR write error, an ``ABORT``, a fall of
+                            the channel's enable), with the detail that the
+                            burst's state at that cycle allows
+stopped burst               the LLR requests written are a prefix, none of them
+                            beyond those whose words can be formed by the
+                            cycle after the cause, and ``llr_bytes`` counts
+                            those answered OKAY
+burst that never ran        no LLR write, and fields zero
+reports                     one per posted descriptor, matched by number,
+                            running bursts of a channel in ring order, each
+                            stopped burst within 2,000 cycles of its cause
+abort miss                  set after an ``ABORT`` of a number not in flight,
+                            clear after one that the burst reported
+``DESC_TAIL``               a forward move accepted, a withdrawal accepted
+                            only while no read of the withdrawn slots is
+                            decided, and then no read of them until the
+                            descriptors are posted again
+==========================  ===================================================
+
+Two causes within two cycles of each other, and a cause within two cycles of
+the moment that decides its effect, are accepted either way, because the block
+takes a cause one or two cycles after the ports show it. The campaign draws
+bursts, bus errors and doorbells from each seed and runs them once, then
+places one to four race events within a few cycles of moments of that run (a
+descriptor read, an LLR write address or response, a report write) and runs
+it again. It runs outside CI, for example for 50 minutes on two simulations
+with ``python3 dv/dmd_race_campaign.py run --minutes 50 -j 2``, and leaves
+each seed's runs in ``build/dmd_race/``. ``python3 dv/dmd_race_campaign.py
+shrink SEED`` drops race events and bus errors of a failing seed while it
+still fails, and ``python3 dv/dmd_race_campaign.py selftest DIR`` breaks one
+rule at a time in a passing run's log and shows that the checker rejects it.
+
+=====================================  ========================================
+case                                   race
+=====================================  ========================================
+``dmd_race_abort_at_desc_read``        ``ABORT`` at the last beat of the
+                                       descriptor's read
+``dmd_race_disable_at_desc_read``      ``CH_ENABLE`` fall at the last beat of
+                                       a descriptor's read
+``dmd_race_disable_in_write_out``      ``CH_ENABLE`` fall one cycle before the
+                                       last LLR response, which must leave the
+                                       burst's status 0
+``dmd_race_abort_after_llr_error``     ``ABORT`` one cycle after the burst's
+                                       LLR write error
+``dmd_race_rewrite_after_read``        a descriptor slot rewritten one cycle
+                                       after its read
+``dmd_race_withdraw_at_fetch``         ``DESC_TAIL`` withdrawn in the cycle of
+                                       the fetch's read address
+=====================================  ========================================

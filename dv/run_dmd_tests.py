@@ -27,6 +27,7 @@ SEED = 1
 TIMED_OUT = 124
 
 sys.path.insert(0, str(ROOT / 'dv' / 'model'))
+sys.path.insert(0, str(ROOT / 'dv'))
 
 
 def sources():
@@ -65,8 +66,14 @@ def run_case(binary, path, plusargs=()):
     name = path.stem
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
+    spec = json.loads(path.read_text())
+
+    # a race case is checked from its log against the rules of dv/dmd_race_campaign.py
+    race = None
+    if 'race' in spec:
+        import dmd_race_campaign as race
     try:
-        expected = dmd_case.build(json.loads(path.read_text()), out)
+        expected = dmd_case.build(race.case_spec(spec) if race else spec, out)
     except Exception as error:  # a case that cannot be built fails
         return name, False, f'case build: {type(error).__name__}: {error}'
     command = [str(binary), '+verilator+rand+reset+2', f'+verilator+seed+{SEED}',
@@ -79,6 +86,12 @@ def run_case(binary, path, plusargs=()):
         return name, False, f'time-out after {TIMEOUT} s'
     (out / 'sim.log').write_text(done.stdout + done.stderr)
     lines = [line for line in done.stdout.splitlines() if line.startswith('RESULT ')]
+    if race:
+        problems = race.check(spec, expected, out, done.stdout)
+        if problems:
+            (out / 'compare.log').write_text('\n'.join(problems) + '\n')
+            return name, False, f'{len(problems)} race rules broken, first: {problems[0][:200]}'
+        return name, True, (lines or ['RESULT PASS'])[0] + ' (race rules)'
     if len(lines) != 1 or not lines[0].startswith('RESULT PASS'):
         errors = [line for line in done.stdout.splitlines() if 'ERROR' in line]
         return name, False, (errors[:1] or lines or ['no RESULT line'])[0][:200]

@@ -170,6 +170,9 @@ module wfec_dmd_tb_top;
   logic [31:0] b_errors[$];
   logic [31:0] b_seen[$];
   logic [1:0] read_resp = 2'b00;
+
+  // read bursts of an address whose last beat has arrived
+  int unsigned reads_done[logic [31:0]];
   always @(posedge clk) begin
     if (rst_n && awvalid && awready) aw_queue.push_back(awaddr);
     if (rst_n && bvalid && bready) begin
@@ -197,14 +200,48 @@ module wfec_dmd_tb_top;
       else begin
         read_resp <= 2'b00;
         if (ar_queue.size() == 0) fail("read data without a read address");
-        else if (log_file != 0)
-          $fdisplay(log_file, "r %0d %h %0d", cycle, ar_queue.pop_front(), read_resp | rresp);
-        else void'(ar_queue.pop_front());
+        else begin
+          logic [31:0] addr;
+          addr = ar_queue.pop_front();
+          if (log_file != 0) $fdisplay(log_file, "r %0d %h %0d", cycle, addr, read_resp | rresp);
+          if (reads_done.exists(addr)) reads_done[addr]++;
+          else reads_done[addr] = 1;
+        end
       end
     end
     if (!rst_n) begin
       ar_queue.delete();
+      reads_done.delete();
       read_resp <= 2'b00;
+    end
+  end
+
+  // address handshakes, each with the first cycle of its valid
+  longint unsigned ar_since = 0;
+  longint unsigned aw_since = 0;
+  bit ar_waiting = 1'b0;
+  bit aw_waiting = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_waiting <= 1'b0;
+      aw_waiting <= 1'b0;
+    end else begin
+      if (arvalid && arready) begin
+        if (log_file != 0)
+          $fdisplay(log_file, "ar %0d %0d %h", ar_waiting ? ar_since : cycle, cycle, araddr);
+        ar_waiting <= 1'b0;
+      end else if (arvalid && !ar_waiting) begin
+        ar_waiting <= 1'b1;
+        ar_since   <= cycle;
+      end
+      if (awvalid && awready) begin
+        if (log_file != 0)
+          $fdisplay(log_file, "aw %0d %0d %h", aw_waiting ? aw_since : cycle, cycle, awaddr);
+        aw_waiting <= 1'b0;
+      end else if (awvalid && !aw_waiting) begin
+        aw_waiting <= 1'b1;
+        aw_since   <= cycle;
+      end
     end
   end
 
@@ -447,6 +484,34 @@ module wfec_dmd_tb_top;
           if (log_file != 0)
             $fdisplay(log_file, "w %0d %h %h", cycle, 12'(values[0]), 32'(values[1]));
           apb.access(1'b1, 12'(values[0]), 32'(values[1]), 4'b1111, unused, err);
+          if (log_file != 0)
+            $fdisplay(log_file, "p %0d %h %h %0d", u_apb.last_cycle, 12'(values[0]),
+                      32'(values[1]), err);
+        end
+        "peek": begin
+          logic [31:0] data;
+          bit err;
+          apb.access(1'b0, 12'(values[0]), '0, 4'b0000, data, err);
+          if (log_file != 0)
+            $fdisplay(log_file, "q %0d %h %h %0d", u_apb.last_cycle, 12'(values[0]), data, err);
+        end
+        "at_cycle": while (cycle < values[0]) @(posedge clk);
+        "wait_read": begin
+          longint unsigned start;
+          start = cycle;
+          while (!(reads_done.exists(32'(values[0])) && reads_done[32'(values[0])] >= values[1]))
+          begin
+            if (cycle - start > values[2]) begin
+              fail($sformatf("read burst %0d at %h: not done after %0d cycles", values[1],
+                             32'(values[0]), values[2]));
+              break;
+            end
+            @(posedge clk);
+          end
+        end
+        "rewrite": begin
+          if (log_file != 0) $fdisplay(log_file, "m %0d %h", cycle, 32'(values[0]));
+          u_mem.write_word(values[0], 32'(values[1]));
         end
         "same_regs": same_regs(12'(values[0]), 12'(values[1]), 32'(values[2]));
         "read": apb.expect_reg(12'(values[0]), 32'(values[1]), "script read", 32'(values[2]));
@@ -466,7 +531,10 @@ module wfec_dmd_tb_top;
         "wait_reg_not":
         wait_reg(12'(values[0]), 32'(values[1]), 32'(values[2]), values[3], 1'b1);
         "reset_read": reset_read(int'(values[0]), 12'(values[1]), 32'(values[2]), 32'(values[3]));
-        "hold_b": u_mem.set_hold_b(values[0][0]);
+        "hold_b": begin
+          if (log_file != 0) $fdisplay(log_file, "h %0d %0d", cycle, values[0][0]);
+          u_mem.set_hold_b(values[0][0]);
+        end
         "hold_ar": u_mem.set_hold_ar(int'(values[0]));
         "hold_b_at": u_mem.set_hold_b_at(32'(values[0]));
         "wait_b_error": wait_b_error(32'(values[0]), values[1]);

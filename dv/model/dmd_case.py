@@ -599,6 +599,25 @@ def _predict(case, b):
                       llr=_llr_plan(case, b, data, requests, highest=len(requests) - 2))
         return expect
 
+    # earliest input sample time by which each request's words can be formed, for the race
+    # checker's bound on the writes of a stopped burst
+    times = []
+    for index in range(len(requests) if 'race' in case.spec else 0):
+        low, high = 0, case.length
+        while low < high:
+            middle = (low + high) // 2
+            if _requests_needing(case, b, track.positions, layout, middle) >= index:
+                high = middle
+            else:
+                low = middle + 1
+        times.append(low)
+
+    # the count above never covers the padded last word, which the last symbol's samples
+    # complete, so the last request takes the burst's last sample less a margin of 16 samples
+    # of the channel for the timing loop's drift
+    if times and b['last_sample'] is not None:
+        times[-1] = min(times[-1], b['last_sample'] - 32 * c['r'])
+    expect['request_times'] = times
     expect.update(kind='ok', may_end=b['data_end'],
                   report=filled._replace(status=OK, rate=track.rate,
                                                     llr_bytes=2 * n)._asdict(),
@@ -764,6 +783,9 @@ def _build_phase(spec, out_dir, prefix, first, last):
             if b.get('desc_fault') == 'parity':
                 script.write(regs.ERR_INJECT, 5)
         tail = max(b['pointer'] for b in bs) + 1
+        if bs is first and 'first_tail' in spec:
+            # a race case posts the rest of its descriptors from its own commands
+            tail = number(spec['first_tail'])
         script.write(regs.DESC_TAIL, tail % (2 * case.ring_size))
 
     enable = sum(1 << ch for ch in case.channels if case.interval_of(ch, 0) is not None)
@@ -789,6 +811,7 @@ def _build_phase(spec, out_dir, prefix, first, last):
         ring(first)
     script.lines.extend(spec.get('start', []))
     script.add('samples', f'{prefix}samples.txt')
+    script.lines.extend(spec.get('race_lines', []))
 
     snapshots = []
     reported = 0
