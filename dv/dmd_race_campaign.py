@@ -596,13 +596,16 @@ def check_logs(spec, expected, log, data):
         if option['status'] == 0 or pointer is None or pointer >= len(report_b):
             continue
         b = bursts[name]
+        # the cause that gave the status, since an earlier ABORT may have missed
         if b.read_resp:
             cause = b.read
+        elif option['status'] == 1 and b.err:
+            cause = b.err[0]
         else:
-            first = [c for c, _ in sorted(causes)]
-            if not first:
+            stops = sorted(c for c, k in causes if k != 'bus' and c <= report_b[pointer])
+            if not stops:
                 continue
-            cause = max(first[0], b.read)
+            cause = max(stops[-1] if option['status'] == 5 else stops[0], b.read)
         holds = [on for c, on in log['h'] if c <= cause]
         if holds and holds[-1]:
             cause = max([cause] + [c for c in releases if c > cause][:1])
@@ -723,6 +726,10 @@ def place(spec, expected, log):
                                                     enable_time=0))
             if rng.random() < 0.5:
                 words = [rng.getrandbits(32) for _ in range(8)]
+            # the slot's read waits for its doorbell, so the rewrite comes after that
+            posted = [c for c, v in posts if v > e['pointer']]
+            if e['pointer'] >= spec['first_tail'] and posted:
+                at = max(at, posted[0])
             events.append({'kind': 'rewrite', 'cycle': at, 'pointer': e['pointer'],
                            'delay': rng.randint(0, 6), 'words': words})
         elif kind == 'withdraw':
