@@ -191,7 +191,7 @@ Results
 -------
 
 The figures below are from the ``make coverage`` step of one ``.ci/run`` on
-this tree, in 554 s. Every run passed and left data, and all 191 functional
+this tree, in 877 s. Every run passed and left data, and all 191 functional
 points were hit (142 of the engine, 49 of the demodulator). The figures change with the
 RTL and the tests, so the printout of the latest run is the reference.
 
@@ -201,11 +201,11 @@ file                          lines  line %  branches  branch %
 ``wfec_arp.sv``                 180   100.0        38     100.0
 ``wfec_ctrl_admit.sv``          195   100.0        38      97.4
 ``wfec_ctrl_cpl.sv``             60   100.0        24      91.7
-``wfec_ctrl_err.sv``             30   100.0        14     100.0
+``wfec_ctrl_err.sv``             24   100.0        14     100.0
 ``wfec_ctrl_fetch.sv``          101   100.0        26     100.0
 ``wfec_ctrl_halt.sv``            29   100.0        12     100.0
 ``wfec_ctrl_regs.sv``           127   100.0        32     100.0
-``wfec_ctrl_seq.sv``            271    99.3        78      94.9
+``wfec_ctrl_seq.sv``            275    99.3        80      95.0
 ``wfec_dma.sv``                  11   100.0         6     100.0
 ``wfec_dma_addr.sv``             24   100.0        10     100.0
 ``wfec_dma_fifo.sv``              6   100.0         0         -
@@ -243,7 +243,7 @@ file                          lines  line %  branches  branch %
 ``wfec_dmd_trk_fetch.sv``        80   100.0        18     100.0
 ``wfec_dmd_trk_interp.sv``       96   100.0        14      85.7
 ``wfec_dmd_trk_loop.sv``        108   100.0        28      89.3
-``wfec_enc.sv``                 246    99.2        94      94.7
+``wfec_enc.sv``                 247   100.0        98      98.0
 ``wfec_enc_circ.sv``             51   100.0         0         -
 ``wfec_enc_trellis.sv``          64   100.0        12     100.0
 ``wfec_fifo.sv``                 25   100.0        16     100.0
@@ -257,7 +257,7 @@ file                          lines  line %  branches  branch %
 ``wfec_ram_2p.sv``                6   100.0         4     100.0
 ``wfec_ram_sp.sv``                6   100.0         4     100.0
 ``wfec_ram_tile.sv``             10   100.0         2     100.0
-``wfec_ratedm.sv``              162   100.0        60      98.3
+``wfec_ratedm.sv``              162    98.1        60      96.7
 ``wfec_ratedm_client.sv``        31   100.0        18     100.0
 ``wfec_ratedm_grp.sv``           30   100.0         8     100.0
 ``wfec_ratedm_out.sv``          162   100.0        74     100.0
@@ -268,11 +268,11 @@ file                          lines  line %  branches  branch %
 ``wfec_siso.sv``                148   100.0        58     100.0
 ``wfec_siso_acs.sv``             28   100.0         4     100.0
 ``wfec_siso_extr.sv``            66   100.0         8     100.0
-``wfec_vit.sv``                 190   100.0        76     100.0
+``wfec_vit.sv``                 191   100.0        80     100.0
 ``wfec_vit_acs.sv``              83    98.8        26      96.2
 ``wfec_vit_best.sv``             43   100.0        12     100.0
 ``wfec_vit_wb.sv``               18   100.0         8     100.0
-total                          7861    99.5      2064      97.9
+total                          7861    99.5      2074      98.0
 ============================  =====  ======  ========  ========
 
 The two designs separately:
@@ -280,7 +280,7 @@ The two designs separately:
 ==============  ======================  ======================
 design          lines                   branch arms
 ==============  ======================  ======================
-engine          3,668 of 3,673, 99.9 %  1,169 of 1,184, 98.7 %
+engine          3,667 of 3,673, 99.8 %  1,181 of 1,194, 98.9 %
 demodulator     4,157 of 4,188, 99.3 %  852 of 880, 96.8 %
 ==============  ======================  ======================
 
@@ -309,7 +309,13 @@ file                            code that never ran
                                 error of its own request, which needs the
                                 word to fail in a burst issued before the
                                 error response arrived
-``wfec_enc.sv``                 an LLR parity error that ends an encode job
+``wfec_ratedm.sv``              the de-matcher's own record of a bus error on
+                                a load beat. The controller takes that error
+                                in the cycle after its response, and by that
+                                timing its registered flush reaches the
+                                de-matcher no later than the failing beat,
+                                which the arm requires to come first. This is
+                                reasoned from the timing, not proved
 ``wfec_vit_acs.sv``             the turnover bypass from the ACS outputs into
                                 the first group's metrics, which only a last
                                 group that produces first-group states needs;
