@@ -307,6 +307,22 @@ is a known data corruption or hang.
   `cc_k40` on the whole engine, and those of `syn/README.md` on a layout part).
 - A halt's flush reaches the units one cycle after the halt's cause, so a job
   that gets no record can issue one more burst.
+- A stop that comes after a TC_DEC or CC_DEC job's output stream has ended
+  still lets the rest of its output request be written, up to two bursts from
+  the DMA's buffer, because the decoder does not flush a finished stream. The
+  specification states it.
+- The race campaign (`dv/race_campaign.py`, outside CI) checks watchdog and
+  parity-injection records only for a cause that could explain them, because
+  their exact cycle cannot be seen at the ports, and accepts either order for
+  two causes within two cycles of each other. So a watchdog expiry one cycle
+  after a bus error is accepted either way, and no test pins that order. It
+  ran 4,237 seeds for about 55 minutes on the tree before its five failures
+  were fixed, and was not run again on the fixed tree beyond its eleven saved
+  cases.
+- `make part-paths` reads the RTL, not the cut netlists, so a wire that joins
+  two other parts through a cut part is left to `cut.tcl`'s own check. It does
+  not follow paths from or to block ports, and it names a net by the first of
+  its port names in alphabetical order, which may be a port off the path.
 
 Demodulator:
 
@@ -403,6 +419,15 @@ Demodulator:
   case builder, which decides pass and fail, matches by descriptor number.
 - `make coverage` runs the demodulator's cases with seed 1 whatever its
   `--seed`.
+- The demodulator's race campaign (`dv/dmd_race_campaign.py`, outside CI) ran
+  444 seeds for about 16 minutes and found no fault of the design. It draws no
+  halt, report write error, watchdog or parity injection, accepts either
+  outcome for two causes within two cycles, and checks the writes of a stopped
+  burst against the sample times rather than by counting write addresses.
+- `dv/run_dmd_tests.py` builds with up to eight jobs and has no option for
+  fewer. The job count is part of its build stamp, so it and the demodulator's
+  race campaign, which builds with two, rebuild the shared simulator over each
+  other when run side by side.
 - The model does not predict cycle timing. Outcomes that depend on it (late,
   overrun, abort, watchdog, how many LLR requests a stopped burst wrote) are
   inputs of the burst-level run or accepted as any outcome the specification

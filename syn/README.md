@@ -91,13 +91,13 @@ every port of `wfec_siso` and `wfec_vit_metric`, every port of the rest of `wfec
 port that `cut.tcl` makes from the pin of a unit cut out, apart from the clock and the reset. Its
 input and output delays add up to the period. The driving part must bring the signal out within
 half the period (6.25 ns) of the clock edge at its clock pin and hold it for 1.0 ns after the
-edge, and the receiving part is timed with the same figures. A part's clock tree alone delays
-its outputs by more than 1.0 ns at the fast corner (1.15 ns of insertion delay at least in
-`wfec_siso`), so the hold figure costs the driving part nothing and spares the receiving part
-most of the delay cells that a smaller figure would need at its inputs. The delays are taken from the
-clock edge at the part's clock pin, so a part's own clock tree (about 2 ns of insertion delay
-at the slow corner in `wfec_siso`) counts against its outputs and for its inputs, as it does in
-the assembled engine.
+edge, and the receiving part is timed with the same figures. The hold figure spares the
+receiving part most of the delay cells that a smaller figure would need at its inputs. The
+driving part meets it with its own clock tree where the tree is long enough and with delay cells
+at its outputs where it is not. The routed `wfec_siso` reaches some output registers 0.69 ns
+after the edge at the fast corner, and about 2 ns after it at the slow corner. The delays are
+taken from the clock edge at the part's clock pin, so a part's own clock tree counts against its
+outputs and for its inputs, as it does in the assembled engine.
 
 A path from a register of one part to a register of another therefore meets the period in the
 assembled engine when both parts pass, provided that no part has a combinational path from an
@@ -141,7 +141,9 @@ unbuffered at that point. That exception is never read by a layout run.
 
 The core is sized for 40 % utilization, macros included, and keeps 20 um from the die edge
 for the platform's power ring. Macros are placed by the flow's macro placer with a halo of
-20 um. `pdn.tcl` is the platform grid plus a macro grid. The SRAM macros bring `VDD!`,
+20 um. The SRAM macros bring their pins out along one long edge, and stacked macros route
+those pins' nets through the halo between them, so `wfec_siso` and `rest_rl` keep 50 um above
+and below each macro. `pdn.tcl` is the platform grid plus a macro grid. The SRAM macros bring `VDD!`,
 `VDDARRAY!` and `VSS!` out as full-height Metal4 straps, which horizontal Metal5 stripes
 (2 um wide, 20 um pitch) join and connect to the TopMetal1 stripes of the core grid. Both
 macro supplies are tied to `VDD`.
