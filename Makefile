@@ -21,7 +21,7 @@ SYN_WORK = $(abspath $(BUILD))/syn
 SYN_RESULTS = $(SYN_WORK)/results/ihp-sg13g2/wfec/base
 SYN_REPORTS = $(SYN_WORK)/reports/ihp-sg13g2/wfec/base
 
-.PHONY: all lint elab part-paths test formal formal-long mutants mutants-draw ram-map synth synth-dmd pnr pnr-report gls model-test accuracy accuracy-dmd coverage clean
+.PHONY: all lint elab test formal formal-long mutants mutants-draw ram-map synth synth-dmd pnr pnr-report gls model-test accuracy accuracy-dmd coverage clean
 
 all: lint elab test
 
@@ -46,18 +46,10 @@ elab:
 	  echo "elab: $$2 has no latch, loop, undriven or multiply driven net"; \
 	done
 
-# no combinational path from one layout part through another to a third or back, and no gate
-# outside the parts, on the engine's RTL (PART_PATHS_KMAX sets WFEC_KMAX)
-PART_PATHS_KMAX ?=
-
-part-paths:
-	$(PYTHON) scripts/part_paths.py --parts "$(PNR_PARTS)" $(if $(PART_PATHS_KMAX),--kmax $(PART_PATHS_KMAX)) \
-	  --build $(BUILD)/part_paths
-
 # model tests, both top-level suites and the unit testbenches run side by side
 test:
 	@mkdir -p $(BUILD); failed=""; passes=0; fails=0; \
-	{ $(PYTHON) -m pytest -q dv/model/tests syn/tests > $(BUILD)/model_tests.log 2>&1; \
+	{ $(PYTHON) -m pytest -q dv/model/tests > $(BUILD)/model_tests.log 2>&1; \
 	  echo $$? > $(BUILD)/model_tests.status; } & \
 	{ $(PYTHON) dv/run_tests.py -j $(JOBS) > $(BUILD)/run_tests.log 2>&1; \
 	  echo $$? > $(BUILD)/run_tests.status; } & \

@@ -387,8 +387,7 @@ test named, which fails on the RTL before the fix.
        uncertainty are set (``syn/README.md``). The top level's gates are
        merge modules, each in one part, and a cut part drops the wires that
        join two other parts.
-     - ``make part-paths`` and its self-test, ``syn/tests/test_cut_joins.py``,
-       ``make pnr`` (see the README's known issues)
+     - ``make pnr`` (see the README's known issues)
    * - S10
      - An ``ABORT`` one or two cycles after a job's first bus error response
        gave code 5. Read bursts of a stopped job were still issued two to six

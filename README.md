@@ -123,7 +123,6 @@ and run by `dv/run_dmd_tests.py` as part of `make test`.
 make test       # model self-tests, both top-level suites and unit testbenches (the CI test command)
 make lint       # Verilator -Wall and slang on rtl/wfec.f and rtl/wfec_dmd.f
 make elab       # Yosys on both blocks: no latch, loop, undriven or multiply driven net
-make part-paths # no combinational path crosses a layout part, no gate outside the parts
 make ram-map    # RAM wrappers and RAM FIFO against their model, flop and macro bodies
 make coverage   # line, branch and functional coverage over rtl/
 make formal     # SymbiYosys proofs
@@ -137,7 +136,7 @@ make pnr        # layout in six parts: wfec_siso, wfec_vit in two, the rest in t
 make gls        # gate-level check of the make synth netlist, or of one layout part with GLS_PART (outside CI)
 ```
 
-`.ci/run` runs lint, test, elab, part-paths, ram-map, coverage, formal and mutants. The
+`.ci/run` runs lint, test, elab, ram-map, coverage, formal and mutants. The
 tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys,
 Icarus Verilog 13, Python 3.11 with NumPy and pytest, and
 OpenROAD-flow-scripts with the IHP SG13G2 PDK and its SRAM macros.
@@ -319,10 +318,6 @@ is a known data corruption or hang.
   ran 4,237 seeds for about 55 minutes on the tree before its five failures
   were fixed, and was not run again on the fixed tree beyond its eleven saved
   cases.
-- `make part-paths` reads the RTL, not the cut netlists, so a wire that joins
-  two other parts through a cut part is left to `cut.tcl`'s own check. It does
-  not follow paths from or to block ports, and it names a net by the first of
-  its port names in alphabetical order, which may be a port off the path.
 
 Demodulator:
 

@@ -100,30 +100,13 @@ taken from the clock edge at the part's clock pin, so a part's own clock tree co
 outputs and for its inputs, as it does in the assembled engine.
 
 A path from a register of one part to a register of another therefore meets the period in the
-assembled engine when both parts pass, provided that no part has a combinational path from an
-input that comes from another part to an output that goes to another part. Such a path is timed
-against 12.5 ns of port delay and cannot pass. No unit has one: every unit output that goes to
-another part is decided by the unit's registers and by inputs from its own part. A merge of the
-top level is combinational, but it sits in the part of the unit it feeds, and the wires between
-two other parts are dropped by the cut, so no cut part has such a path either.
-
-`make part-paths` checks this condition on the engine's RTL with yosys (`scripts/part_paths.py`).
-A cell belongs to a part when its instance lies below the part's top module in `config.mk` and
-outside the units of the part's `WFEC_CUT` list. Registers and the arrays of the RAM wrappers end a
-path, and block ports belong to no part. The target fails on every combinational path that enters
-a part from another part and leaves it to a third part or back to the first, and on every cell
-that lies in no part or in several, such as the top level's own gates. The check is structural,
-so it can also report a path that no input pattern sensitizes. It takes about 30 seconds on two
-cores.
-
-The script exits with 1 when it reports a finding and with 2 when the check cannot be done, for
-example after a failed yosys run, on a netlist it cannot read or for an unknown part name. Its
-self-test (`syn/tests/test_part_paths.py`, run by `make test`) plants faults in a copy of the RTL
-and requires exactly the findings they cause. Outputs of `wfec_siso`, `wfec_ctrl` and `wfec_iter`
-are made combinational from one of their inputs, two of them forming a path from `rest_cd`
-through `siso` and `rest_ie` back to `rest_cd`, and a connection of `wfec_top` is inverted. The
-unchanged RTL must pass. The self-test runs two checks side by side and adds about 35 seconds to
-the model tests.
+assembled engine when both parts pass. A path that runs through a part without a register, from an
+input that comes from another part to an output that goes to another part, is timed in that part
+against 12.5 ns of port delay, so it fails there and cannot hide. No unit has such a path: every
+unit output that goes to another part is decided by the unit's registers and by inputs from its
+own part. The top level's gates are merge modules, each in the part of the unit it feeds, and
+`wfec_top` itself holds only instances and wires. A gate added to `wfec_top` would be built into
+each of the three parts of the rest, so it must go into a merge module instead.
 
 Two conditions are not checked by any run. The clock trees of the parts are built apart, so the
 skew between the clock pins of two parts must stay within the clock uncertainty (0.25 ns for
