@@ -142,18 +142,12 @@ Icarus Verilog 13, Python 3.11 with NumPy and pytest, and
 OpenROAD-flow-scripts with the IHP SG13G2 PDK and its SRAM macros.
 `syn/README.md` describes the flow, the per-unit layout and its sizes.
 
-`.ci/run` must finish within 100 minutes on two cores. To keep it there, the
-16-state Viterbi spread check to depth 8 (task `bmc4` of `wfec_vit_spread`)
-runs in `make formal-long` instead of `make formal`. It took 878 s (759 s of
-process time) alone in `make formal-long`, and with it `make formal` took
-38.5 minutes on two busy cores. Without it, `make formal` took 7.3 minutes
-in `.ci/run` on two cores, beside ram-map and coverage. CI runs the same
-check to depth 7 (task `bmc4_short`) beside the 8-state check to depth 10.
-A task tagged `long` in its `.sby` file runs only in `make formal-long`, and
-either target fails on a task that fails or stays undecided. `make formal`
-also names every task that neither target runs. The mutant runner passes
-`--fail-fast` to both top-level suites, so a mutant starts no test after its
-first failing one, and a surviving mutant still runs every test of its row.
+`.ci/run` must finish within 100 minutes on two cores, so a proof task tagged
+`long` in its `.sby` file runs only in `make formal-long`. Either target fails
+on a task that fails or stays undecided, and `make formal` also names every
+task that neither target runs. The mutant runner passes `--fail-fast` to both
+top-level suites, so a mutant starts no test after its first failing one, and
+a surviving mutant still runs every test of its row.
 
 ## Measured results
 
@@ -171,9 +165,10 @@ issues.
 | Viterbi fixed point against exhaustive ML at FER 1e-2, K = 40, 4 passes, 8,000 frames a point | gap at most 0.2 dB | rate 1/2 (561, 753): 0.075 dB, rate 1/3 (557, 663, 711): 0.044 dB | `make accuracy` |
 | recovery after an error or abort, to the completion write | within 2,000 cycles | 106 cycles at most at read and write latency 1 (a watchdog expiry in Execute, an abort in Execute behind a job) over descriptor, load and output bus errors, the watchdog in each step and aborts. A write-back ended by its first error takes 22 cycles at write latency 10 (output of 7 and of 64 bursts), 39 (HARQ write-back at K = 6144), 46 (group 9 on the first output word), and 539 at write latency 400 with a second output burst in flight. Each figure runs from the error response, the first beat without strobes, the watchdog expiry or the `ABORT` write (or from the record ahead, if later) to the B handshake of the job's record | `make test` (`builtin_err_*`) |
 | K = 512 convolutional job, four passes, Execute step | within 8,804 cycles | 8,756 cycles | `make test` (Viterbi unit testbench) |
-| TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles (7,025 before the LLR buffer's load port register) | `make test` (`enc_k6144_alone`) |
-| line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 97.9 % of branch arms (engine 99.9 % and 98.7 %, demodulator 99.3 % and 96.8 %), 191 of 191 functional points hit (142 of the engine, 49 of the demodulator); the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
-| mutants, every unit of both blocks | each killed, proved equivalent or waived (at most two waived) | engine: 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived. m05 and m16 (`wfec_out_client`) first survived this tree's controller, which takes write-back errors as they are found, and are killed by its assertions that check a decoder's write-back result at its done against the bus error the DMA captured and the parity group reported early; demodulator: 38 rows (m38 to m77 without m46 and m51), 37 killed and m77 proved equivalent, none waived, in 795 s on two jobs with the nine demodulator units named in `MUTANT_UNITS`. m46 and m51 left the table with their lines, m46 when the write response's unread last flag was removed and m51 when the DMA's write side was rebuilt on the engine's split and address modules, and m74 and m75 are the DMA's share drawn again from the new files. m56 to m73, m76 and m77 are edge mutants (comparison boundary, rounding offset, limit, sign, order and index faults), two or three for each unit. The 22 rows from m56 on took 695 s of mutant time (2 to 71 s each). m38 first survived and is killed by `dmd_eight_channels`. m57, m58, m66, m67, m72, m75 and m76 first survived. They are killed by `dmd_late` (the late counter read), by the carrier unit test's low Es/N0 run with look-ahead pilot blocks, by two directed acquisition bursts (a timing quotient that divides exactly, a phase product on half an LSB), by the front-end case `mf_saturate`, by `dmd_history_mix` and by the new case `dmd_desc_reads_ahead` (two descriptor reads outstanding). m77 first survived every top-level case, and `formal/dmd_dma_wr` proves that the count term it changes never decides the write hold | `make mutants` |
+| TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles | `make test` (`enc_k6144_alone`) |
+| line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 98.0 % of branch arms (engine 99.8 % and 98.9 %, demodulator 99.3 % and 96.8 %), 191 of 191 functional points hit (142 of the engine, 49 of the demodulator); the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
+| mutants, every unit of both blocks | each killed, proved equivalent or waived (at most two waived) | engine: 36 rows, 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived; demodulator: 38 rows (m38 to m77 without m46 and m51), 37 killed, m77 proved equivalent, none waived, none survived. `doc/test_plan.rst` gives the rows by unit and the particular case or check that kills some of them | `make mutants` |
+| `formal/vit` 16-state spread check to depth 8 (task `bmc4`), alone | outside CI, which must finish within 100 minutes on two cores | 878 s (759 s of process time). With it `make formal` took 38.5 minutes on two busy cores, and without it 7.3 minutes in `.ci/run` on two cores beside ram-map and coverage. Measured on an earlier tree and not on this one | `make formal-long`, `make formal` |
 | CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | this tree, in a clean clone with an empty HOME and no layout beside it: lint 13 s, test 305 s, elab 57 s, ram-map 117 s, coverage 625 s, mutants 1,904 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 2,646 s beside them, 3,024 s in all, every target passed | `.ci/run` |
 | CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | not measured on this tree. On an earlier tree the run reached lint, test, elab, ram-map and coverage in 2,358 s beside other runs; the proofs of this tree took 2,862 s of wall time beside the other targets on eight cores | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | this RTL synthesized: 342,040 cells, 9.98 mm2, +2.457 ns on the synthesized netlist; its global placement was stopped unfinished after about an hour on three threads, so there is no placed figure for it. Earlier, the release RTL synthesized: 343,197 cells, 9.95 mm2, 82 SRAM macros. Placed run, on the RTL before the Viterbi group select and the DMA write-buffer parity: +2.618 ns on the synthesized netlist, -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf` (-5.183 ns), then `wfec_vit` (-1.502 ns, before its change), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns); every other unit +0.36 ns or better | `make synth` |
@@ -195,14 +190,15 @@ The demodulator's figures, against the targets of its plan:
 | carrier slips, 2,487 data symbols, pilot blocks of 8 every 120, Es/N0 -0.43 dB, 10,000 bursts | at most 1e-3 of bursts | 3 (3.0e-4), rms phase error 6.3 degrees; floating point 3 | `make accuracy-dmd` |
 | carrier slips as above at wider pilot spacings, 2,000 bursts each | none in the plan (its limit of 1e-3 applied to every spacing the descriptor allows) | met at 128 (1 burst); missed at 170, 240, 512 and 1,024, see known issues | `make accuracy-dmd DMD_FIGURE=spacing` |
 | coded loss into the turbo model, K = 1658, rate 1/3, 8 iterations, 1,000 frames a point, against ideal LLRs at FER 1e-2 | at most 0.5 dB, and at most 0.2 dB more with both neighbours 10 dB stronger at 1.4 Rs | 0.246 dB; with neighbours -0.038 dB more (within the spread of the two crossings); floating point 0.230 dB and +0.049 dB | `make accuracy-dmd` |
-| demodulator alone, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | not met, and not measured for the whole block, which has not been synthesized. Units alone (cells after synthesis with its buffers, flops, area, worst setup slack on the synthesized netlist, then after global placement and repair): `wfec_dmd_acq` 179,629 cells, 9,102 flops, 2.00 mm2, -3.576 ns, +0.160 ns; `wfec_dmd_mf` 238,059 cells, 12,755 flops, 2.67 mm2, -46.134 ns, +0.019 ns; `wfec_dmd_ddc` 375,390 cells, 15,962 flops, 3.93 mm2, -7.857 ns, -0.235 ns; `wfec_dmd_trk` 143,052 cells, 10,954 flops, 1.75 mm2, -4.857 ns, -8.801 ns; `wfec_dmd_car` 169,399 cells, 8,377 flops, 12 SRAM macros, 3.69 mm2, -90.995 ns, -1.590 ns (TNS -1,377.624 ns). The failing paths of `ddc` and `trk` have been changed since and not timed again, and those of `car` are open (known issues) | `make synth-dmd DMD_UNIT=<unit> NUM_CORES=2` |
+| demodulator alone, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | not met, and not measured for the whole block, which has not been synthesized. Units alone (cells after synthesis with its buffers, flops, area, worst setup slack on the synthesized netlist, then after global placement and repair): `wfec_dmd_acq` 179,629 cells, 9,102 flops, 2.00 mm2, -3.576 ns, +0.160 ns; `wfec_dmd_mf` 238,059 cells, 12,755 flops, 2.67 mm2, -46.134 ns, +0.019 ns; `wfec_dmd_ddc` 375,390 cells, 15,962 flops, 3.93 mm2, -7.857 ns, -0.235 ns; `wfec_dmd_trk` 143,052 cells, 10,954 flops, 1.75 mm2, -4.857 ns, -8.801 ns; `wfec_dmd_car` 169,399 cells, 8,377 flops, 12 SRAM macros, 3.69 mm2, -90.995 ns, -1.590 ns (TNS -1,377.624 ns). The figures of `ddc` and `trk` were measured on an earlier tree and not on this one, whose RTL registers their failing paths, and those of `car` are open (known issues) | `make synth-dmd DMD_UNIT=<unit> NUM_CORES=2` |
 
 The turbo accuracy run quantizes channel LLRs as round(clip(4 x 2y/sigma^2,
 -31, 31)). The same scaling feeds every test case. The accuracy figures were
-measured before this release and the decoders of the model have not changed
-since. The Viterbi gap moved between 0.075 and 0.140 dB at rate 1/2 between
-two runs on different frames, so it should be read as about 0.1 dB. The
-completion record's cycle count of every job is printed in the test logs.
+measured on an earlier tree whose model decoders and accuracy scripts are
+those of this tree, and the tests hold the RTL to those decoders bit for bit.
+Two runs on different frames gave a Viterbi gap of 0.075 and 0.140 dB at rate
+1/2, so it should be read as about 0.1 dB. The completion record's cycle count
+of every job is printed in the test logs.
 
 ## Known issues
 
@@ -242,13 +238,11 @@ is a known data corruption or hang.
   up for it.
 - `formal/vit` proves the path-metric spread at 8 and 16 states to depths 10
   and 8, not at 256 states, where only the simulation assertions hold it. CI
-  runs the 16-state check to depth 7 only, and depth 8 runs in
+  runs the 16-state check to depth 7 (task `bmc4_short`) beside the 8-state
+  check to depth 10, and depth 8 (task `bmc4` of `wfec_vit_spread`) runs in
   `make formal-long`. The per-level bounds (task `prove3`) run in neither
-  target.
-  Induction at 256 states did not finish elaboration, and the per-level
-  bounds at 8 and 16 states gave no answer within 10 minutes. Since the group
-  metrics are selected a cycle ahead, its depth-8 task takes about 2.4 times
-  as long as before.
+  target. Induction at 256 states did not finish elaboration, and the
+  per-level bounds at 8 and 16 states gave no answer within 10 minutes.
 - `formal/ctrl` proves the ring order of descriptor reads and completion
   writes, the phase bit and ring space without a bound (abc pdr). Jobs in
   flight, one record per fetched job, the record index and the 30-cycle abort
@@ -274,13 +268,13 @@ is a known data corruption or hang.
   parity bits are formed behind it) and the data in the prefetch queue of the
   RAM FIFO (4 x 67). The DMA's load, HARQ read, output, HARQ write and
   completion buffers do.
-- The scenario generator still refuses a parity injection on a HARQ job,
-  because which of its write requests takes it depends on timing. The HARQ
-  write buffer's parity is tested by `builtin_err_inject_hwr`, which arms
-  group 9 once the output request has ended and so reaches a word in the
-  middle of the write-back, and the completion buffer's by
-  `builtin_err_inject_cpl` (group 10, halt and restart). Both are followed by
-  jobs that decode bit-exactly.
+- The scenario generator refuses a parity injection on a HARQ job, because
+  which of its write requests takes it depends on timing. The HARQ write
+  buffer's parity is tested by `builtin_err_inject_hwr`, which arms group 9
+  once the output request has ended and so reaches a word in the middle of
+  the write-back, and the completion buffer's by `builtin_err_inject_cpl`
+  (group 10, halt and restart). Both are followed by jobs that decode
+  bit-exactly.
 - Turbo jobs with E below Ncb have an error floor from rate matching. The
   circular buffer holds every systematic value ahead of the parity pairs, so
   with rv_start 0 the last steps of each constituent send no parity. At
@@ -331,23 +325,25 @@ Demodulator:
   the `3_4_place_resized` netlist of the same `make synth-dmd` run.
   `wfec_dmd_acq` and `wfec_dmd_mf` meet timing after placement, by +0.160 ns
   (deadline inputs to the scheduler's order bits) and +0.019 ns (coefficient
-  register to a filter product). `wfec_dmd_ddc` failed by -0.235 ns (TNS
-  -1.948 ns, 18 endpoints) on paths from the gain input through the gain shift
-  and the mantissa product, and the gain is now registered ahead of the lanes.
-  Its worst path from flop to flop was +0.462 ns (a mixer product).
-  `wfec_dmd_trk` failed by -8.801 ns (TNS -2,306.631 ns) on paths through the
-  fetch from the write-index inputs to the read-request outputs, and its worst
-  path from flop to flop was -4.613 ns, from the fetch's ask counter through
-  the 32-bit written test, the pick and the accept back to the counter. That
-  test now comes from a register. Neither change has been timed again. The
-  tracker's read request still goes from its pick to the sample buffer's
-  history test without a register, which only a whole-block run can time.
-  `wfec_dmd_car` fails by -1.590 ns (TNS -1,377.624 ns, 1,203 endpoints),
-  worst from the stop input into the output stage's state queues. From flop to
-  flop it fails by -0.494 ns in the fit, where the products of a cycle are
-  formed behind the channel multiplexers of the fit state (lead, pair,
-  frequency and slope products, -0.494 to -0.019 ns), and by -0.056 ns in the
-  input stage's UW correlation term. These paths are not yet fixed.
+  register to a filter product). `wfec_dmd_car` fails by -1.590 ns (TNS
+  -1,377.624 ns, 1,203 endpoints), worst from the stop input into the output
+  stage's state queues. From flop to flop it fails by -0.494 ns in the fit,
+  where the products of a cycle are formed behind the channel multiplexers of
+  the fit state (lead, pair, frequency and slope products, -0.494 to
+  -0.019 ns), and by -0.056 ns in the input stage's UW correlation term. These
+  paths are open.
+  The figures of `wfec_dmd_ddc` and `wfec_dmd_trk` were measured on an earlier
+  tree and have not been measured on this one. There `wfec_dmd_ddc` failed by
+  -0.235 ns (TNS -1.948 ns, 18 endpoints) on paths from the gain input through
+  the gain shift and the mantissa product, and its worst path from flop to
+  flop was +0.462 ns (a mixer product). This RTL registers the gain ahead of
+  the lanes. `wfec_dmd_trk` failed by -8.801 ns (TNS -2,306.631 ns) on paths
+  through the fetch from the write-index inputs to the read-request outputs,
+  and its worst path from flop to flop was -4.613 ns, from the fetch's ask
+  counter through the 32-bit written test, the pick and the accept back to the
+  counter. This RTL takes that test from a register. The tracker's read
+  request goes from its pick to the sample buffer's history test without a
+  register, which only a whole-block run can time.
 - The UW detection count meets its limit (6 missed in 10,000 bursts) but
   10,000 bursts cannot show a rate below 1e-3 at 95 % confidence (upper bound
   1.18e-3). The threshold for 32- and 48-symbol UWs comes from short runs
@@ -387,10 +383,10 @@ Demodulator:
   `wfec_dmd_dma_wr` asserts that rule in every top-level test, which is a
   check in simulation, not a proof over all bus slaves.
 - `dmd_desc_reads_ahead` depends on the cycle timing of descriptor fetching.
-  On this RTL it passes with its doorbell up to 11,400 cycles (not at 12,000),
-  and mutant m76 fails it from 10,200 cycles on (not at 9,800). The doorbell
-  sits at 10,800, so a change of fetch timing by more than about 600 cycles
-  needs it moved again.
+  Its doorbell sits at 10,800 cycles. On an earlier tree, not measured on this
+  one, the case passed with its doorbell up to 11,400 cycles (not at 12,000),
+  and mutant m76 failed it from 10,200 cycles on (not at 9,800), so a change
+  of fetch timing by more than about 600 cycles needs the doorbell moved.
 - The demodulator's proofs (`doc/dmd_formal.rst`) are unbounded for the
   acquisition order, the LLR request ranges and the demapper's requests after
   a stop, and bounded for the sample buffer's hold (depth 30, 8 samples a
@@ -403,7 +399,7 @@ Demodulator:
   request. The scheduler's proof assumes deadlines within 2^30. By the sample
   buffer's history a waiting deadline lies within 512 samples at R = 256
   (131,072 cycles) of the present, so the cycle cannot arise, but that is an
-  argument, not a proof, and the specification's bound is not yet tightened.
+  argument, not a proof, and the specification keeps the wider bound.
 - The `DESC_TAIL` check takes the fetch decision of its own cycle into
   `o_pslverr` without a register, a path from the fetch state to an APB port
   that has not been timed.
