@@ -216,12 +216,12 @@ request names one lane of a word (address, lane, eight mask bits and eight
 values a RAM), because every writer on the load side fills one lane at a time.
 The buffer registers it with its half ahead of the half multiplexers and only
 then spreads it over the word, so no logic of a response reaches a macro input
-in the cycle of that response: before this register the read-modify-write of
-the rate de-matcher ran from a read register of one half through its parity
-check and the saturating add into the data input of a macro. The register holds
-68 bits a RAM, against 234 for a whole word. Load port reads therefore return
-data three cycles after the request (``LLR_PORT_RD_LAT``), execute port reads
-two. Requests reach the RAMs in the order they are made, so a read sees every
+in the cycle of that response. Without the register the read-modify-write of
+the rate de-matcher would run from a read register of one half through its
+parity check and the saturating add into the data input of a macro. The
+register holds 68 bits a RAM, against 234 for a whole word. Load port reads
+therefore return data three cycles after the request (``LLR_PORT_RD_LAT``),
+execute port reads two. Requests reach the RAMs in the order they are made, so a read sees every
 write made before it on the same port. A cancel input withdraws the load
 requests of its cycle; it only reaches the enables' register, so the stop of
 the rate de-matcher, which comes late from the parity checks of the responses,
@@ -252,7 +252,7 @@ buffers against a reference model, once with flop arrays and once with the
 PDK's behavioural macro models.
 
 The arrays below stay in flops although they hold more than 1,024 bits. They
-were found by a Yosys pass over the design without ``WFEC_SRAM_MACROS``
+come from a Yosys pass over the design without ``WFEC_SRAM_MACROS``
 (``read_slang``, ``proc``, ``memory_collect``), which lists every inferred
 memory with its size and sums the flip-flop bits of each register.
 

@@ -191,9 +191,8 @@ Results
 -------
 
 The figures below are from the ``make coverage`` step of one ``.ci/run`` on
-this tree, in 877 s. Every run passed and left data, and all 191 functional
-points were hit (142 of the engine, 49 of the demodulator). The figures change with the
-RTL and the tests, so the printout of the latest run is the reference.
+this tree, in 877 s. Every run passed and left data. The figures change with
+the RTL and the tests, so the printout of the latest run is the reference.
 
 ============================  =====  ======  ========  ========
 file                          lines  line %  branches  branch %
@@ -288,17 +287,17 @@ The demodulator's files are those named ``wfec_dmd_*``. The RAM wrappers, FIFOs
 and ``wfec_pkg.sv``, which both file lists name, are counted with the engine.
 ``wfec_dmd_top.sv`` and ``wfec_dmd_dma.sv`` contain only instances and
 continuous assignments, so they carry no points and are not in the table.
-Without its top-level cases, on an earlier tree of 4,110 lines and 858 branch
-arms, the demodulator's figures were 3,648 lines (88.8 %) and 764 branch arms
-(89.0 %), from the unit
-testbenches' data files of the same run. The cases add the whole of
-``wfec_dmd_dma_rd.sv`` and ``wfec_dmd_dma_wr.sv``, which no unit testbench
-contains, and the rest of the controller's register, fetch, channel, halt and
-report code.
+The demodulator's top-level cases add the whole of ``wfec_dmd_dma_rd.sv`` and
+``wfec_dmd_dma_wr.sv``, which no unit testbench contains, and the rest of the
+controller's register, fetch, channel, halt and report code. On an earlier
+tree of 4,110 lines and 858 branch arms, the unit testbenches' data files alone
+gave the demodulator 3,648 lines (88.8 %) and 764 branch arms (89.0 %). That
+figure has not been measured on this tree.
 
-Every one of the 191 functional points was hit: 142 of the engine and 49 of
-the demodulator, all of the latter in ``dv/dmd_tb/wfec_dmd_tb_cover.sv``. The
-demodulator's RTL contains no ``cover property`` or covergroup.
+All 191 functional points were hit, 142 of the engine and 49 of the
+demodulator. The demodulator's points are all in
+``dv/dmd_tb/wfec_dmd_tb_cover.sv``, and its RTL contains no ``cover property``
+or covergroup.
 
 The lines that never ran are these:
 
@@ -355,10 +354,11 @@ on the response of a burst's last LLR write.
 Unhit cover points
 ------------------
 
-No point was left unhit in the latest run. The last one to be reached,
-the HARQ write-back stopped before its first burst in ``wfec_ratedm_out``, is
-hit by ``builtin_err_harq_stop``, which sweeps an abort and a watchdog stop
-cycle by cycle over the start of a HARQ job's write-back.
+Every functional point was hit in the run above, so none is listed here. The
+point of a HARQ write-back stopped before its first burst, in
+``wfec_ratedm_out``, is hit by ``builtin_err_harq_stop``, which sweeps an
+abort and a watchdog stop cycle by cycle over the start of a HARQ job's
+write-back.
 
 Exclusions
 ----------
@@ -368,8 +368,8 @@ file pattern, a regular expression and the reason. A line or branch point is
 matched at the first line of its span, because both arms of an ``if`` carry the
 line of the ``if``. A match on an ```ifdef``, ```ifndef`` or ``function`` line
 excludes the whole block. The run prints how many excluded points ran. An
-exclusion of unreachable code whose points ran after reset no longer holds and
-must be removed. Before reset a ``default`` arm can run on the power-up value
+exclusion of unreachable code whose points ran after reset is wrong and must
+be removed. Before reset a ``default`` arm can run on the power-up value
 of its state or input, as the one in ``wfec_dmd_ddc_load.sv`` does once in
 every demodulator case, because ``CH_R`` is zero until reset.
 

@@ -382,11 +382,11 @@ test named, which fails on the RTL before the fix.
        each part could pass while a path through two or three parts failed.
        No output load, input drive or clock uncertainty was set.
      - medium
-     - Ports between parts split the period, outputs between parts come from
-       registers of their own part, and the integration's load, drive and
-       uncertainty are set (``syn/README.md``). The top level's gates are
-       merge modules, each in one part, and a cut part drops the wires that
-       join two other parts.
+     - Ports between parts split the period, outputs between parts are
+       decided by registers and inputs of their own part, and the
+       integration's load, drive and uncertainty are set
+       (``syn/README.md``). The top level's gates are merge modules, each in
+       one part, and a cut part drops the wires that join two other parts.
      - ``make pnr`` (see the README's known issues)
    * - S10
      - An ``ABORT`` one or two cycles after a job's first bus error response

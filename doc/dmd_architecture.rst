@@ -904,7 +904,7 @@ report queue            seven ``RM_IHPSG13_2P_64x32_c2`` in one row,
 ======================  ====================================================
 
 The arrays below stay in flops although they hold more than 1,024 bits. They
-were found by a Yosys pass over the design without ``WFEC_SRAM_MACROS``
+come from a Yosys pass over the design without ``WFEC_SRAM_MACROS``
 (``read_slang -f rtl/wfec_dmd.f --top wfec_dmd_top``, ``proc``,
 ``flatten``, ``memory_collect``), which lists every inferred memory with its
 width and size and sums the flip-flop bits of each register. The descriptor
@@ -933,11 +933,12 @@ array                         bits                     reason
 ============================  =======================  ==========================
 
 The same pass lists the constant tables as ROMs, which map to logic (Constant
-tables). It counted 50,271 flip-flop bits in registers outside the memories
-before the gain register of the front end (128 bits), the tracker fetch's
+tables). On an earlier tree it counted 50,271 flip-flop bits in registers
+outside the memories. It has not been run on this tree, whose registers also
+include the gain register of the front end (128 bits), the tracker fetch's
 written flags (32 bits), the fetch's counts of bursts in flight (18 bits),
-the wider tags (8 bits in each of 4 dispatch entries and 16 slots) and the
-demapper's stale counts were added, and has not been run again since.
+8 more tag bits in each of 4 dispatch entries and 16 slots, and the
+demapper's stale counts.
 
 Reset
 -----

@@ -63,13 +63,14 @@ file                               contents
 Verilator copies a module or interface task into every caller and turns each
 process into one C++ function, whereas a class method is compiled once. Tests
 and helpers are therefore class methods, and APB accesses go through
-``wfec_tb_apb``. With tasks in modules the scenario process alone was one
-function of 115,000 lines and the testbench had to be compiled at ``-O0``.
-Now no testbench function exceeds about 1,300 lines. The testbench is compiled
-at ``-O1`` with the generated functions split at 2,000 statements. On the
-shared machine that took 162 s of CPU time, against 175 s at Verilator's
-default ``-Os`` and 109 s at ``-O0``, and its simulations ran slightly faster
-than the ``-Os`` build and about ten times faster than the ``-O0`` one.
+``wfec_tb_apb``. With tasks in modules the scenario process alone becomes one
+function of about 115,000 lines, which builds only at ``-O0``. As class
+methods no testbench function exceeds about 1,300 lines. The testbench is
+compiled at ``-O1`` with the generated functions split at 2,000 statements.
+One build on the shared machine took 162 s of CPU time, against 175 s at
+Verilator's default ``-Os`` and 109 s at ``-O0``, and its simulations ran
+slightly faster than the ``-Os`` build and about ten times faster than the
+``-O0`` one.
 
 Scenario tests
 --------------
@@ -466,28 +467,61 @@ folder, with two compile jobs. It takes the scenarios that the
 baseline generated. Reusing object files, for example through ccache, does not
 help, because a mutant changes the model's root header (compared for m08), and
 every generated file includes that header. A hierarchical build with each unit
-as a separate block was tried. It spent nearly twice the CPU time of the whole
-flat build before reaching the top level, so it was not kept. A build at
-``-O0`` takes a third less compile time, but a mutant that hangs the engine
-then needs minutes to reach a test's wait limit (147 s of CPU time for the
-400,000 cycles of m11), so the mutants use the same ``-O1`` build.
+as a separate block spends nearly twice the CPU time of the whole flat build
+before it reaches the top level, so the build is flat. A build at ``-O0``
+takes a third less compile time, but a mutant that hangs the engine then needs
+minutes to reach a test's wait limit (147 s of CPU time for the 400,000 cycles
+of m11), so the mutants use the same ``-O1`` build.
 
-The table below is from one run of ``make mutants`` on this tree, inside
-``.ci/run``, in 735 s with four mutants at a time. Every row was settled.
+``make mutants`` settles the rows as below. The totals and the make target are
+in the results table of ``README.md``. The 22 demodulator rows from m56 on
+took 695 s of mutant time (2 to 71 s each) on an earlier tree, and have not
+been timed on this one.
 
-============  ======  ======  ======  ======  =========================================
-unit          rows    killed  proved  waived  notes
-============  ======  ======  ======  ======  =========================================
-wfec_ctrl     5       5
-wfec_dma      4       4
-wfec_ratedm   4       4
-wfec_llr_buf  2       1       1               m28, under the execute-half rule
-wfec_arp      4       4
-wfec_siso     5       4               1       m04
-wfec_iter     5       4               1       m10
-wfec_vit      4       2       2               m31 and m34
-wfec_enc      3       3
-============  ======  ======  ======  ======  =========================================
+==============  ======  ======  ======  ======  =======================================
+unit            rows    killed  proved  waived  notes
+==============  ======  ======  ======  ======  =======================================
+wfec_ctrl       5       5
+wfec_dma        4       4
+wfec_ratedm     4       4
+wfec_llr_buf    2       1       1               m28, under the execute-half rule
+wfec_arp        4       4
+wfec_siso       5       4               1       m04
+wfec_iter       5       4               1       m10
+wfec_vit        4       2       2               m31 and m34
+wfec_enc        3       3
+wfec_dmd_ddc    4       4
+wfec_dmd_mf     4       4
+wfec_dmd_sbuf   4       4
+wfec_dmd_acq    5       5
+wfec_dmd_trk    4       4
+wfec_dmd_car    5       5
+wfec_dmd_demap  4       4
+wfec_dmd_ctrl   4       4
+wfec_dmd_dma    4       3       1               m77, under the write response rule
+==============  ======  ======  ======  ======  =======================================
+
+The demodulator's rows are m38 to m77 without m46 and m51, whose lines are
+gone. Rows m56 to m73, m76 and m77 are edge rows. The rows below are killed by
+one particular case or check among the tests of their row.
+
+========  =============================================================
+row       killed by
+========  =============================================================
+m05, m16  the controller's assertions that a decoder's write-back
+          result at its done agrees with the bus error the DMA captured
+          and the parity group reported early
+m38       ``dmd_eight_channels``
+m57       ``dmd_late``, which reads the late counter
+m58       the carrier unit test's low Es/N0 run with look-ahead pilot
+          blocks
+m66, m67  two directed acquisition bursts, one with a timing quotient
+          that divides exactly and one with a phase product on half an
+          LSB
+m72       the front-end case ``mf_saturate``
+m75       ``dmd_history_mix``
+m76       ``dmd_desc_reads_ahead``, with two descriptor reads outstanding
+========  =============================================================
 
 m31 and m34 cannot be killed by any test, because they are equivalent at the
 ports of their module. m31 holds a captured write response that is read only

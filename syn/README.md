@@ -17,11 +17,12 @@ configuration (`config.mk`) and one constraint file (`constraint.sdc`). The make
 | `dmd_<unit>` | `wfec_dmd_<unit>` | `wfec_dmd_<unit>` | `make synth-dmd DMD_UNIT=<unit>`, one demodulator unit alone |
 
 A layout run takes about an hour for 30,000 cells here, so a part must stay below about 60,000
-cells after the floorplan. `wfec_siso` (42,637 cells, 20 macros) is laid out whole. `wfec_vit`
-(75,420 cells, 10 macros) is split between its metric array with the best state search
-(`wfec_vit_metric`) and the rest of the unit. The metric array's wide buses (every state's
-metric and start tag) stay inside `wfec_vit_metric`, so the cut carries only the step controls,
-the branch metric inputs, 64 decision bits and the search result.
+cells after the floorplan. `wfec_siso` (42,898 cells, 20 macros) is laid out whole. `wfec_vit`
+(75,420 cells and 10 macros, measured whole on an earlier tree and not on this one) is split
+between its metric array with the best state search (`wfec_vit_metric`) and the rest of the
+unit. The metric array's wide buses (every state's metric and start tag) stay inside
+`wfec_vit_metric`, so the cut carries only the step controls, the branch metric inputs, 64
+decision bits and the search result.
 
 The rest of the engine is laid out in three parts, split at the top level's instances:
 
