@@ -74,7 +74,7 @@ module wfec_dmd_trk_fetch
   assign run = i_track & live_r;
 
   // The written test is registered for the word asked and the one after it, because the
-  // comparison with the write index ahead of the pick and the ask counter did not fit a cycle.
+  // comparison with the write index ahead of the pick and the ask counter does not fit a cycle.
   // The write index it uses is a cycle old, which only delays a request, and a channel whose ask
   // word was reloaded in the last cycle waits one cycle.
   always_ff @(posedge i_clk) begin

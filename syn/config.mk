@@ -91,9 +91,8 @@ export SYNTH_KEEP_MODULES = $(join $(addsuffix $$$(DESIGN_NAME).,$(filter wfec_%
 endif
 
 # The repair after global routing stops wfec_siso with GRT-0183 (heap underflow during 3D maze
-# routing), an OpenROAD fault of this release in the incremental router. wfec_siso has +0.42 ns
-# after clock-tree synthesis, so its global route runs without that repair and the final timing
-# report shows what it costs.
+# routing), a fault of the installed OpenROAD's incremental router, so its global route runs
+# without that repair and the final timing report shows what it costs.
 ifeq ($(WFEC_PNR),siso)
 export SKIP_INCREMENTAL_REPAIR = 1
 endif

@@ -8,8 +8,7 @@ import numpy as np
 
 import wfec_dmd_model
 
-# The generator and the fixed-point units sit in two folders of one package until
-# they are merged, so every folder of that name on the path joins the package.
+# every folder named wfec_dmd_model on the path joins the package
 for _entry in sys.path:
     _folder = os.path.join(_entry or '.', 'wfec_dmd_model')
     if os.path.isdir(_folder) and _folder not in list(wfec_dmd_model.__path__):

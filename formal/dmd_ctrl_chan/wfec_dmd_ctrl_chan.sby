@@ -13,8 +13,8 @@
 # that was armed reports detail 2. An ABORT in the cycle before armed meets a stop in the cycle of
 # armed and reports detail 1. The tracker runs no unstopped burst that the channel does not
 # present as active, and no LLR request is taken or answered after its burst's report or is
-# outstanding at it. k-induction did not close at depth 20 on the harness before the last two
-# properties and the tracker's one-cycle answer were added, and has not been run since.
+# outstanding at it. k-induction has not been run on this harness. On an earlier harness without
+# the last two properties and the tracker's one-cycle answer it did not close at depth 20.
 #
 # cover: two bursts that ran reported in order, a pending abort, a running abort with LLR bytes,
 # an abort in the cycle of armed, an abort in the cycle before armed.
