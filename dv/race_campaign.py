@@ -48,7 +48,10 @@ READ_GRACE = 1
 # also wait for a stalled address or for one of the two write slots, which
 # another job's burst may hold, so a later valid is accepted within QUEUED
 # cycles of any address handshake or write response after the stop, for at
-# most two bursts.
+# most two bursts. The rest of a TC_DEC or CC_DEC output request still goes
+# out when the DMA holds its last beat as the stop reaches the decoder, a
+# moment the specification does not fix, so such a burst is also accepted
+# within QUEUED cycles of stop + LATE_WRITE.
 LATE_WRITE = 3
 QUEUED = 2
 LATE_WRITES = 2
@@ -217,6 +220,7 @@ class Checker:
         self.errors = errors
         self.log = log
         self.problems = []
+        self.stops = {}
         axi = case.get('axi', {})
         latency = max(int(axi.get('rd_latency', 20)), int(axi.get('wr_latency', 4)))
         # a stop can leave four reads and two writes of 16 beats to drain
@@ -421,12 +425,29 @@ class Checker:
             if not aborts:
                 self.fail(f'{name}: abort without an ABORT write in flight')
             else:
-                stop = aborts[0]
-                early = [c for c, d in bus if c < stop - ORDER]
-                if early:
-                    self.fail(f'{name}: abort at {stop}, but an error response '
-                              f'at {early[0]} came first')
-                self.check_step(entry, detail, stop, name)
+                # Interface, Job flow and Abort: DESC_HEAD advances at or
+                # before the read valid, and an ABORT of a job not yet fetched
+                # misses, so one before the read valid may have missed and a
+                # later one stopped the job
+                options = [c for c in aborts if c < fetch] + fetched[:1]
+                outcomes = []
+                for stop in options:
+                    kept, self.problems = self.problems, []
+                    missed = [c for c in options if c < stop]
+                    if missed and not log['regs'][3] & 4:
+                        self.fail(f'{name}: abort at {stop} after an ABORT at '
+                                  f'{missed[0]} that missed, but no abort miss')
+                    early = [c for c, d in bus if c < stop - ORDER]
+                    if early:
+                        self.fail(f'{name}: abort at {stop}, but an error response '
+                                  f'at {early[0]} came first')
+                    self.check_step(entry, detail, stop, name)
+                    self.check_stopped(entry, stop, name, rec_b, previous_b)
+                    outcomes.append(self.problems)
+                    self.problems = kept
+                    if not outcomes[-1]:
+                        break
+                self.problems += outcomes[-1]
         elif code == 2:
             groups = [(c, v) for c, v in self.injects if v == detail and c < rec_aw_cycle]
             if not groups:
@@ -455,11 +476,15 @@ class Checker:
             self.fail(f'{name}: code {code}')
 
         if stop is not None:
-            self.check_quiet(entry, stop, name)
-            if rec_b and rec_b_cycle > max(stop, previous_b) + RECORD_LIMIT:
-                self.fail(f'{name}: record at {rec_b_cycle}, stop at {stop}, '
-                          f'record ahead at {previous_b}')
+            self.check_stopped(entry, stop, name, rec_b, previous_b)
         return max(previous_b, rec_b_cycle)
+
+    def check_stopped(self, entry, stop, name, rec_b, previous_b):
+        self.stops[entry['index']] = stop
+        self.check_quiet(entry, stop, name)
+        if rec_b and rec_b[0][0] > max(stop, previous_b) + RECORD_LIMIT:
+            self.fail(f'{name}: record at {rec_b[0][0]}, stop at {stop}, '
+                      f'record ahead at {previous_b}')
 
     def after_formed(self, entry, cycle):
         # an ABORT misses a job whose record is formed, which is after its
@@ -560,9 +585,12 @@ class Checker:
         taken = [item for item in bursts if item[0] > stop]
         freed = [item[1] for item in self.log['aw'] if item[1] >= stop] + \
             [b[0] for b in self.log['b'] if b[0] >= stop]
+        decoder = entry['opcode'] in (0, 1)
         for item in taken:
+            unflushed = decoder and inside(item[2], span(entry['out']))
             if item[0] > stop + LATE_WRITE and \
-                    not any(0 < item[0] - cycle <= QUEUED for cycle in freed):
+                    not any(0 < item[0] - cycle <= QUEUED for cycle in
+                            freed + [stop + LATE_WRITE] * unflushed):
                 self.fail(f'{name}: stopped at {stop}, write burst {item[2]:x} '
                           f'with valid {item[0] - stop} cycles after the stop')
                 break
@@ -631,7 +659,7 @@ def checker_aborts(log):
 
 def tamperings(case, text):
     # the same log with one rule broken at a time, for the checker's own test
-    _, plan, _ = build(case)
+    _, plan, errors = build(case)
     lines = text.splitlines()
     records = [i for i, line in enumerate(lines) if line.startswith('RACE cpl ')]
     clean = [i for i in records if (int(lines[i].split()[3], 16) >> 12) & 0xF == 0]
@@ -666,12 +694,16 @@ def tamperings(case, text):
         job = plan[int(words[2], 16)]
         responses = checker.responses(job)
         aborts = [c for c, v in checker_aborts(log) if v == job['index']]
-        if (w0 >> 12) & 0xF == 5 and responses:
+        # causes at one edge are taken in either order, so only a clear lead
+        # makes the swapped record wrong
+        if (w0 >> 12) & 0xF == 5 and responses and aborts and \
+                aborts[0] < responses[0][0] - ORDER:
             bus = f'{w0 & ~0xF000 | 1 << 12:x}'
             yield 'the bus error of a job aborted first', edit(
                 i, 3, bus).replace(' '.join(words[:3] + [bus, words[4]]),
                                    ' '.join(words[:3] + [bus, f'{responses[0][1]:x}']))
-        if (w0 >> 12) & 0xF == 1 and aborts:
+        if (w0 >> 12) & 0xF == 1 and aborts and responses and \
+                responses[0][0] < aborts[0] - ORDER:
             abort = f'{w0 & ~0xF000 | 5 << 12:x}'
             yield 'the abort of a job with an earlier bus error', edit(
                 i, 3, abort).replace(' '.join(words[:3] + [abort, words[4]]),
@@ -692,6 +724,18 @@ def tamperings(case, text):
             late = f'RACE ar {cycle} {cycle} {job["src"][0]:x}'
             yield 'a read burst after the stop', '\n'.join(lines + [late]) + '\n'
             break
+    judged = Checker(case, plan, errors, log)
+    judged.run()
+    if judged.stops:
+        # the first cycle past every allowance for a late write valid
+        index, stop = min(judged.stops.items())
+        freed = [aw[1] for aw in log['aw'] if aw[1] >= stop] + \
+            [b[0] for b in log['b'] if b[0] >= stop]
+        cycle = stop + LATE_WRITE + QUEUED + 1
+        while any(0 < cycle - other <= QUEUED for other in freed):
+            cycle += 1
+        late = f'RACE aw {cycle} {cycle} {plan[index]["out"][0]:x}'
+        yield 'a write burst after the stop', '\n'.join(lines + [late]) + '\n'
 
 
 # drawing
@@ -879,7 +923,8 @@ def main():
     sub = parser.add_subparsers(dest='command', required=True)
     run = sub.add_parser('run', help='draw and run seeds')
     run.add_argument('--first', type=int, default=1)
-    run.add_argument('--seeds', type=int, default=100)
+    run.add_argument('--seeds', type=int,
+                     help='seeds to draw (default 100, or no bound with --minutes)')
     run.add_argument('--minutes', type=float, default=0)
     run.add_argument('-j', '--jobs', type=int, default=2)
     run.add_argument('--out', type=Path, default=ROOT / 'build' / 'race')
@@ -940,6 +985,8 @@ def main():
         return 1 if problems else 0
 
     deadline = time.monotonic() + args.minutes * 60 if args.minutes else None
+    if args.seeds is None:
+        args.seeds = float('inf') if deadline else 100
     failed = 0
     tally = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
