@@ -315,10 +315,12 @@ is a known data corruption or hang.
   parity-injection records only for a cause that could explain them, because
   their exact cycle cannot be seen at the ports, and accepts either order for
   two causes within two cycles of each other. So a watchdog expiry one cycle
-  after a bus error is accepted either way, and no test pins that order. It
-  ran 4,237 seeds for about 55 minutes on the tree before its five failures
-  were fixed, and was not run again on the fixed tree beyond its eleven saved
-  cases.
+  after a bus error is accepted either way, and no test pins that order. The
+  specification does not fix the cycle at which a stop reaches the decoder,
+  so the campaign accepts a burst of a stopped TC_DEC or CC_DEC job's output
+  request up to five cycles after the stop, or within two cycles of a later
+  write response or address handshake. On this tree it ran 15,419 seeds in
+  100 minutes and 2,957 more in 20 minutes and found no fault of the design.
 - `make part-paths` reads the RTL, not the cut netlists, so a wire that joins
   two other parts through a cut part is left to `cut.tcl`'s own check. It does
   not follow paths from or to block ports, and it names a net by the first of
