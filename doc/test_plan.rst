@@ -577,14 +577,18 @@ bus error                   its detail is that of the job's first error
 abort                       an ``ABORT`` of the job came after its doorbell and
                             before its record, no error response of the job
                             came at an earlier edge, and the step agrees with
-                            the bursts issued before the abort
+                            the bursts issued before the abort. An ``ABORT``
+                            before its descriptor read may have missed, with
+                            the abort miss set, and a later one stopped it
 parity error, watchdog      an injection of that group, or a nonzero limit
                             that the job could reach, came before every other
                             stop of the job
 stopped job                 no read address valid later than the edge after
                             the stop, and at most two write bursts after it,
-                            each within three cycles of the stop or two of an
-                            address handshake or write response of the job
+                            each within three cycles of the stop or two of a
+                            later address handshake or write response. A
+                            burst of a TC_DEC or CC_DEC output request may
+                            also come up to five cycles after the stop
 ``harq_written``            0 with no HARQ burst and the buffer unchanged, 1
                             after a HARQ burst with every byte old or new, 2
                             with the whole buffer new
@@ -640,6 +644,13 @@ case                                   race
 ``race_abort_first_load_read``,        read bursts after an abort or a load
 ``race_load_error_late_read``,         or HARQ read error, none valid later
 ``race_harq_read_error_late_read``     than the edge after the stop
+``race_abort_missed_before_fetch``     ``ABORT`` between the doorbell and the
+                                       job's descriptor read, which misses,
+                                       and a later ``ABORT`` that stops the
+                                       job in its write-back
+``race_harq_error_output_slot``        HARQ write SLVERR whose response frees
+                                       the write slot that the job's last
+                                       output burst waits for
 =====================================  ========================================
 
 Demodulator race cases
