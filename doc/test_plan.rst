@@ -665,7 +665,8 @@ status 0                    every field and LLR byte equals the model, and
 first cause                 the status is that of a cause that may have come
                             first (an LLR write error, an ``ABORT``, a fall of
                             the channel's enable), with the detail that the
-                            burst's state at that cycle allows
+                            burst's state at that cycle allows, and a fall
+                            before the descriptor's read counts at its check
 stopped burst               the LLR requests written are a prefix, none of them
                             beyond those whose words can be formed by the
                             cycle after the cause, and ``llr_bytes`` counts
@@ -680,20 +681,31 @@ abort miss                  set after an ``ABORT`` of a number not in flight,
                             only while no read of the withdrawn slots is
                             decided, and then no read of them until the
                             descriptors are posted again
+halt                        after the error response to a report write, no
+                            report write issued and no descriptor read but
+                            those that the bus held back, every report before
+                            it checked as above, the LLR requests of a burst
+                            left without a report a prefix bounded as for a
+                            stop at the halt, and ``FATAL_INFO``,
+                            ``FATAL_ADDR``, ``IRQ_STATUS``, ``STATUS``,
+                            ``DESC_HEAD`` and ``RPT_TAIL`` after the drain as
+                            the specification's Halt section gives them
 ==========================  ===================================================
 
 Two causes within two cycles of each other, and a cause within two cycles of
 the moment that decides its effect, are accepted either way, because the block
 takes a cause one or two cycles after the ports show it. The campaign draws
-bursts, bus errors and doorbells from each seed and runs them once, then
-places one to four race events within a few cycles of moments of that run (a
-descriptor read, an LLR write address or response, a report write) and runs
-it again. It runs outside CI, for example for 50 minutes on two simulations
-with ``python3 dv/dmd_race_campaign.py run --minutes 50 -j 2``, and leaves
-each seed's runs in ``build/dmd_race/``. ``python3 dv/dmd_race_campaign.py
-shrink SEED`` drops race events and bus errors of a failing seed while it
-still fails, and ``python3 dv/dmd_race_campaign.py selftest DIR`` breaks one
-rule at a time in a passing run's log and shows that the checker rejects it.
+bursts, bus errors and doorbells from each seed, and in about one seed in
+seven an error response on one report slot, which halts the block. It runs
+them once, then places one to four race events within a few cycles of moments
+of that run (a descriptor read, an LLR write address or response, a report
+write) and runs it again. It runs outside CI, for example for 50 minutes on
+two simulations with ``python3 dv/dmd_race_campaign.py run --minutes 50 -j
+2``, and leaves each seed's runs in ``build/dmd_race/``. ``python3
+dv/dmd_race_campaign.py shrink SEED`` drops race events and bus errors of a
+failing seed while it still breaks its first rule and no other, and ``python3
+dv/dmd_race_campaign.py selftest DIR`` breaks one rule at a time in a passing
+run's log and shows that the checker rejects it.
 
 =====================================  ========================================
 case                                   race
@@ -711,4 +723,11 @@ case                                   race
                                        after its read
 ``dmd_race_withdraw_at_fetch``         ``DESC_TAIL`` withdrawn in the cycle of
                                        the fetch's read address
+``dmd_race_abort_read_disabled``       ``ABORT`` during the read of a
+                                       descriptor whose channel was disabled
+                                       just before, which must give status 5
+``dmd_race_halt_read_held``            error response to the first report
+                                       write while two descriptor reads are
+                                       outstanding and a third waits for the
+                                       bus, which is issued after the halt
 =====================================  ========================================

@@ -4,6 +4,7 @@ import concurrent.futures
 import copy
 import json
 import random
+import re
 import subprocess
 import sys
 import time
@@ -39,6 +40,18 @@ RECOVERY = 2000
 REPOST = (150, 300)
 
 ABORT_MISS = 4
+
+# The specification does not bound the time from a free read slot to the next read address.
+# The campaign's runs show up to 6 cycles, so a read decided before a halt and held back by
+# the bus may show its address up to READ_ISSUE cycles after the bus frees it.
+READ_ISSUE = 6 + TIE
+DISPATCH_QUEUE = 4
+
+# share of seeds whose report ring has a slot that answers with an error response
+REPORT_ERROR = 0.15
+HALT_WAIT = 300000
+HALT_PEEKS = (regs.FATAL_INFO, regs.FATAL_ADDR, regs.IRQ_STATUS, regs.STATUS, regs.DESC_HEAD,
+              regs.RPT_TAIL)
 
 
 def slot_address(pointer):
@@ -100,6 +113,18 @@ def draw(seed):
             'final': [f'read {regs.DESC_HEAD:x} {total:x} 1ff'],
             'race': {'enable': sum(1 << c['ch'] for c in channels), 'first_tail': first_tail,
                      'errors': errors, 'events': []}}
+
+    # a report write error halts the block, drawn apart so that other seeds keep their cases
+    rng_halt = random.Random(seed * 17 + 3)
+    if rng_halt.random() < REPORT_ERROR:
+        slot = rng_halt.randrange(total)
+        low = RPT_BASE + 32 * slot
+        spec['start'].append(f'axi_error 1 {low:x} {low + 32:x}')
+        spec['reports'] = slot
+        spec['halt'] = True
+        spec['final'] = [f'wait_reg {regs.STATUS:x} 4 6 {HALT_WAIT:x}'] + \
+            [f'peek {address:x}' for address in HALT_PEEKS]
+        spec['race']['report_error'] = slot
     return spec
 
 
@@ -393,12 +418,16 @@ def outcomes(burst, causes, posted_at):
         # a disable finds a burst in write-out unchanged
         return last_aw is not None and last_sample is not None and c >= last_sample - T
 
+    # A disable before a descriptor's read completes fails its check 2 (Errors, abort and
+    # watchdog), so it acts in the cycle of the check, and an ABORT that meets the descriptor
+    # still being read comes first (Accesses that meet).
     options = []
-    ordered = sorted(causes)
-    for i, (c, kind) in enumerate(ordered):
+    ordered = sorted((read if kind == 'disable' and c < read - T else c, kind, c)
+                     for c, kind in causes)
+    for i, (at, kind, c) in enumerate(ordered):
         if not may_hit(c, kind):
             continue
-        if not all(may_miss(d, k) for d, k in ordered[:i] if d < c - T):
+        if not all(may_miss(d, k) for earlier, k, d in ordered[:i] if earlier < at - T):
             continue
         if kind == 'bus':
             options.append(own)
@@ -409,7 +438,7 @@ def outcomes(burst, causes, posted_at):
             options.append(_option('disabled after its check', 5, 0, 'zero'))
         else:
             options.extend(stopped(c, kind == 'disable'))
-    if all(may_miss(c, k) for c, k in ordered):
+    if all(may_miss(c, k) for _, k, c in ordered):
         options.append(own)
     return options
 
@@ -469,6 +498,15 @@ def check_logs(spec, expected, log, data):
     size = 1 << RING_LOG2
     total = len(expected['bursts'])
 
+    # the halt's cause, the error response to the report write into the drawn slot
+    halt = None
+    slot = race.get('report_error')
+    if slot is not None:
+        failed = [c for c, a, resp in log['b'] if a == RPT_BASE + 32 * slot and resp]
+        if not failed:
+            return problems + [f'no error response to a report write into slot {slot}']
+        halt = failed[0]
+
     # doorbells: forward moves are accepted, a withdrawal only before the fetch decides
     tail = race['first_tail']
     posted_at = {p: 0 for p in range(tail)}
@@ -517,8 +555,9 @@ def check_logs(spec, expected, log, data):
             problems.append(f'report {pointer}: a second report of descriptor {got.seq}')
             continue
         reports[got.seq] = (pointer, got)
-    if len(data['reports']) != total:
-        problems.append(f'{len(data["reports"])} reports, expected {total}')
+    count = total if halt is None else slot
+    if len(data['reports']) != count:
+        problems.append(f'{len(data["reports"])} reports, expected {count}')
     report_b = [c for c, a, resp in log['b'] if RPT_BASE <= a < RPT_BASE + 32 * size and resp == 0]
 
     # causes: aborts by number, channel disables, error responses
@@ -539,7 +578,8 @@ def check_logs(spec, expected, log, data):
         burst = Burst(e, log, start)
         bursts[e['name']] = burst
         if burst.read is None:
-            problems.append(f'burst {e["name"]}: its descriptor was never read')
+            if halt is None:
+                problems.append(f'burst {e["name"]}: its descriptor was never read')
             continue
         causes = [(c, 'abort') for c, v in aborts if v == burst.seq]
         if burst.ch in disables:
@@ -548,10 +588,17 @@ def check_logs(spec, expected, log, data):
             causes.append((burst.err[0], 'bus'))
         options = outcomes(burst, causes, posted_at.get(burst.pointer, 0))
         pointer, got = reports.get(burst.seq, (None, None))
+        memory = data['llr'].get(e['llr']['file']) if e['llr'] else None
+        if got is None and halt is not None:
+            # no report after a halt, which stops the burst as an abort would
+            fail = burst.request_of(burst.err[1]) if burst.err else None
+            dropped = _option('dropped at the halt', None, None, None, -1,
+                              burst.bound(halt + TIE), fail)
+            problems += _llr_problems(e, dropped, memory, None)
+            continue
         if got is None:
             problems.append(f'burst {e["name"]}: no report')
             continue
-        memory = data['llr'].get(e['llr']['file']) if e['llr'] else None
         trials = []
         for option in options:
             found = _report_problems(_want(e, option), got, e, pointer, burst.read_resp != 0)
@@ -622,6 +669,9 @@ def check_logs(spec, expected, log, data):
     # abort miss: after a number not in flight, never after a hit
     peeks = [(c, v) for c, a, v, _ in log['q'] if a == regs.IRQ_STATUS]
     for c, seq in aborts:
+        if halt is not None and c >= halt - TIE:
+            # the specification gives no abort outcome for a burst that the halt dropped
+            continue
         seen = next((v for pc, v in peeks if pc > c), None)
         if seen is None:
             problems.append(f'ABORT {seq} in cycle {c}: no IRQ_STATUS read after it')
@@ -648,12 +698,87 @@ def check_logs(spec, expected, log, data):
             problems.append(f'ABORT {seq} in cycle {c}: abort miss set, but the burst reported '
                             'the abort')
 
+    if halt is not None:
+        problems += halt_problems(log, slot, halt, report_b)
+
     # descriptor rewrites only after the slot's read, as firmware may
     for c, address in log['m']:
         pointer = (address - DESC_BASE) // 32
         reads = [rc for rc, a, _ in log['r'] if a == DESC_BASE + 32 * pointer]
         if not reads or reads[0] >= c:
             problems.append(f'case: slot {pointer} rewritten in cycle {c} before its read')
+    return problems
+
+
+def halt_problems(log, slot, halt, report_b):
+    """Halt: no report written and no descriptor read after the cause, and the fatal state."""
+    problems = []
+    size = 1 << RING_LOG2
+    modulus = 2 * size
+    if len(report_b) != slot:
+        problems.append(f'{len(report_b)} report writes answered OKAY, expected {slot} before '
+                        f'the error in slot {slot}')
+    after = [first for first, _, a in log['aw']
+             if RPT_BASE <= a < RPT_BASE + 32 * size and first > halt]
+    if after:
+        problems.append(f'a report write issued in cycle {after[0]}, after the halt in cycle '
+                        f'{halt}')
+    # A read decided before the halt may wait behind two reads outstanding or an address
+    # not yet taken, and its address then follows the one that frees the bus. Each such
+    # read holds an entry of the dispatch queue, as do the reads still on the bus.
+    descriptors = (DESC_BASE, DESC_BASE + 32 * size)
+    ars = [(first, taken) for first, taken, a in log['ar'] if descriptors[0] <= a < descriptors[1]]
+    reads = [c for c, a, _ in log['r'] if descriptors[0] <= a < descriptors[1]]
+    open_reads = sum(1 for k, (first, _) in enumerate(ars)
+                     if first <= halt + TIE and (k >= len(reads) or reads[k] > halt + TIE))
+    late = 0
+    for k, (first, _) in enumerate(ars):
+        if first <= halt + TIE:
+            continue
+        late += 1
+        # the address before it taken, and the read two before it done
+        freed = None
+        if k > 1:
+            freed = max(ars[k - 1][1], reads[k - 2])
+        elif k:
+            freed = ars[k - 1][1]
+        if freed is None or first > freed + READ_ISSUE or open_reads + late > DISPATCH_QUEUE:
+            problems.append(f'a descriptor read issued in cycle {first}, after the halt in '
+                            f'cycle {halt}')
+            break
+
+    # the state after the drain, read once STATUS shows halted and not busy
+    seen = {}
+    for c, a, v, err in log['q']:
+        if c > halt and a in HALT_PEEKS:
+            seen[a] = v
+    missing = [f'{a:03x}' for a in HALT_PEEKS if a not in seen]
+    if missing:
+        return problems + [f'no read after the halt of {", ".join(missing)}']
+    info = seen[regs.FATAL_INFO]
+    if info & 0xF != 1:
+        problems.append(f'FATAL_INFO cause {info & 0xF}, expected 1')
+    if info >> 8 & 0x1FF != slot:
+        problems.append(f'FATAL_INFO RPT_TAIL {info >> 8 & 0x1FF}, expected {slot}')
+    lowest = sum(1 for c in reads if c <= halt - TIE)
+    highest = sum(1 for c in reads if c <= halt + TIE)
+    if not lowest <= info >> 20 & 0x1FF <= highest:
+        problems.append(f'FATAL_INFO DESC_HEAD {info >> 20 & 0x1FF}, expected {lowest} to '
+                        f'{highest} from the reads done by the halt')
+    if seen[regs.FATAL_ADDR] != RPT_BASE + 32 * slot:
+        problems.append(f'FATAL_ADDR {seen[regs.FATAL_ADDR]:x}, expected '
+                        f'{RPT_BASE + 32 * slot:x}')
+    if seen[regs.IRQ_STATUS] & 0xB != 2 | int(slot != 0):
+        problems.append(f'IRQ_STATUS {seen[regs.IRQ_STATUS]:x} after the halt, expected fatal '
+                        f'set and report pending {int(slot != 0)}')
+    head = seen[regs.DESC_HEAD]
+    if head != len(reads) % modulus:
+        problems.append(f'DESC_HEAD {head} after the drain, expected {len(reads)} reads')
+    if seen[regs.RPT_TAIL] != slot:
+        problems.append(f'RPT_TAIL {seen[regs.RPT_TAIL]} after the halt, expected {slot}')
+    status = 0x5 | (head - slot) % modulus << 8
+    if seen[regs.STATUS] & 0x1FF07 != status:
+        problems.append(f'STATUS {seen[regs.STATUS]:x} after the drain, expected {status:x}')
     return problems
 
 
@@ -696,9 +821,11 @@ def place(spec, expected, log):
     for c, v in posts:
         events.append({'kind': 'post', 'cycle': c - 2, 'tail': v})
     disabled = set()
+    # a rewrite waits for its slot's read, which a halt may leave undone
+    halts = spec['race'].get('report_error') is not None
     for _ in range(rng.randint(1, 4)):
         kind = rng.choices(['abort', 'disable', 'hold_b', 'hold_ar', 'rewrite', 'withdraw'],
-                           [5, 1, 1, 1, 1, 1 if posts else 0])[0]
+                           [5, 1, 1, 1, 0 if halts else 1, 1 if posts else 0])[0]
         near = rng.choice([0, 0, 1, 1, 2, 3, 5, 10, 40])
         offset = rng.randint(-near, near)
         cycle, what, name = rng.choice(points)
@@ -737,7 +864,10 @@ def place(spec, expected, log):
             back = rng.randint(max(v - 3, 0), v - 1) if v > 0 else 0
             when = c + rng.randint(-2, 12)
             events.append({'kind': 'post', 'cycle': when, 'tail': back})
-            events.append({'kind': 'post', 'cycle': when + rng.randint(*REPOST), 'tail': v})
+            # the post again restores the latest doorbell, which may have moved past v
+            again = when + rng.randint(*REPOST)
+            latest = max(v2 for c2, v2 in posts if c2 - 2 <= again)
+            events.append({'kind': 'post', 'cycle': again, 'tail': max(v, latest)})
     race['race']['events'] = events
     return race
 
@@ -773,11 +903,14 @@ def run_seed(binary, seed, keep=False):
 
 
 def shrink(binary, spec, out_dir):
-    """Drop race events and bus errors one at a time while the case still fails."""
+    """Drop race events and bus errors one at a time while the case still breaks its rule."""
     current = copy.deepcopy(spec)
     _, problems = run(binary, current, out_dir)
     if not problems:
         return current, []
+    # a trial that fails some other way, such as a descriptor never posted, is no smaller case
+    rule = _rule(problems[0])
+    rules = {_rule(p) for p in problems}
     changed = True
     while changed:
         changed = False
@@ -791,12 +924,18 @@ def shrink(binary, spec, out_dir):
                 if removed.get('kind') == 'hold_b':
                     continue
                 expected, found = run(binary, trial, out_dir)
-                if expected is not None and found:
+                broken = {_rule(p) for p in found}
+                if expected is not None and rule in broken and broken <= rules:
                     current, problems, changed = trial, found, True
                     break
             if changed:
                 break
     return current, problems
+
+
+def _rule(problem):
+    """A problem's burst or register and rule, without the cycles and causes around it."""
+    return re.split(r', causes |: | in cycle ', problem)[0]
 
 
 def _error_line_of(spec, error, line):
@@ -850,12 +989,14 @@ def selftest(case_dir):
             break
 
     # a missing report and a second report of one descriptor
-    d = copy.deepcopy(data)
-    d['reports'] = d['reports'][:-1]
-    trials.append(('a report missing', log, d))
-    d = copy.deepcopy(data)
-    d['reports'][-1] = (d['reports'][-1][0], list(d['reports'][0][1]))
-    trials.append(('two reports of one descriptor', log, d))
+    if data['reports']:
+        d = copy.deepcopy(data)
+        d['reports'] = d['reports'][:-1]
+        trials.append(('a report missing', log, d))
+    if len(data['reports']) > 1:
+        d = copy.deepcopy(data)
+        d['reports'][-1] = (d['reports'][-1][0], list(d['reports'][0][1]))
+        trials.append(('two reports of one descriptor', log, d))
 
     # a stopped burst with the status of a later cause, or more LLRs than its stop allows
     for k, (pointer, words) in enumerate(data['reports']):
@@ -867,7 +1008,13 @@ def selftest(case_dir):
             trials.append(('abort reported as a bus error', log,
                            with_report(k, status=1, detail=1)))
             e = next(x for x in expected['bursts'] if x['pointer'] % report.SEQ_MOD == got.seq)
-            if e['llr'] is not None and got.llr_bytes < 2 * e['llr']['words'] * 4:
+            # only a stop whose every cause came before the last request could be formed
+            b = Burst(e, log, log['s'][-1])
+            stops = [c for c, a, v, err in log['p'] if not err and
+                     (a == regs.ABORT and v == got.seq or a == regs.CH_ENABLE
+                      and not v >> e['channel'] & 1)]
+            if e['llr'] is not None and got.llr_bytes < 2 * e['llr']['words'] * 4 and stops \
+                    and b.bound(max(stops)) < len(e['llr']['requests']) - 1:
                 d = copy.deepcopy(data)
                 d['llr'][e['llr']['file']] = bytes.fromhex(e['llr']['data']) + \
                     bytes([dmd_case.FILL]) * (8 * e['llr']['words'] - len(e['llr']['data']) // 2
@@ -893,6 +1040,26 @@ def selftest(case_dir):
                        for c0, a0, r0 in l2['b']]
             trials.append(('an error response ahead of the ABORT', l2, data))
         break
+
+    # an ABORT in the read of a descriptor whose channel was disabled earlier, reported as
+    # its failed check
+    mask = spec['race']['enable']
+    disabled = {}
+    for c, a, v, err in log['p']:
+        if a == regs.CH_ENABLE and not err:
+            disabled.update({ch: c for ch in range(8) if mask >> ch & 1 and not v >> ch & 1
+                             and ch not in disabled})
+            mask = v
+    for k, (pointer, words) in enumerate(data['reports']):
+        got = report.unpack(words)
+        e = next(x for x in expected['bursts'] if x['pointer'] % report.SEQ_MOD == got.seq)
+        b = Burst(e, log, log['s'][-1])
+        if (got.status, got.detail) != (5, 0) or b.read is None or b.ar is None \
+                or disabled.get(b.ch, 1 << 60) >= b.read - TIE:
+            continue
+        if any(b.ar + TIE < c < b.read - TIE for c, seq in aborts if seq == got.seq):
+            trials.append(('ABORT in the read of a disabled channel\'s descriptor reported as '
+                           'check 2', log, with_report(k, status=3, detail=2)))
 
     # abort miss bit flipped
     peeks = [i for i, (c, a, v, _) in enumerate(log['q']) if a == regs.IRQ_STATUS]
@@ -935,6 +1102,43 @@ def selftest(case_dir):
             l2 = copy.deepcopy(log)
             l2['p'][i] = (c, a, v, 1 - err)
             trials.append((f'DESC_TAIL write in cycle {c} with its response flipped', l2, data))
+
+    # a halt: a report write or a descriptor read after it, a dropped burst written in full,
+    # and the state after the drain changed
+    slot = spec['race'].get('report_error')
+    if slot is not None:
+        halt = next(c for c, a, resp in log['b'] if a == RPT_BASE + 32 * slot and resp)
+        l2 = copy.deepcopy(log)
+        l2['aw'].append((halt + 5, halt + 5, RPT_BASE + 32 * ((slot + 1) % size)))
+        trials.append(('a report write after the halt', l2, data))
+        l2 = copy.deepcopy(log)
+        idle = max([halt] + [c for c, _, _ in log['r']] + [taken for _, taken, _ in log['ar']])
+        l2['ar'].append((idle + 50, idle + 50, DESC_BASE))
+        l2['r'].append((idle + 60, DESC_BASE, 0))
+        trials.append(('a descriptor read after the halt', l2, data))
+        for address, flip, label in ((regs.FATAL_INFO, 1 << 8, 'FATAL_INFO with another RPT_TAIL'),
+                                     (regs.FATAL_INFO, 1, 'FATAL_INFO with another cause'),
+                                     (regs.FATAL_ADDR, 32, 'FATAL_ADDR of another slot'),
+                                     (regs.STATUS, 2, 'STATUS busy after the drain'),
+                                     (regs.IRQ_STATUS, 2, 'IRQ_STATUS without fatal')):
+            l2 = copy.deepcopy(log)
+            i = max(i for i, q in enumerate(l2['q']) if q[1] == address)
+            c, a, v, err = l2['q'][i]
+            l2['q'][i] = (c, a, v ^ flip, err)
+            trials.append((label, l2, data))
+        seqs = {report.unpack(words).seq for _, words in data['reports']}
+        for e in expected['bursts']:
+            b = Burst(e, log, log['s'][-1])
+            if e['pointer'] % report.SEQ_MOD in seqs or e['llr'] is None or b.read is None:
+                continue
+            if b.bound(halt + TIE) < len(e['llr']['requests']) - 1 and not b.err:
+                d = copy.deepcopy(data)
+                d['llr'][e['llr']['file']] = bytes.fromhex(e['llr']['data']) + \
+                    bytes([dmd_case.FILL]) * (8 * e['llr']['words'] - len(e['llr']['data']) // 2
+                                              + dmd_case.GUARD)
+                trials.append(('burst dropped at the halt with every LLR request written', log,
+                               d))
+                break
 
     failures = 0
     for label, l2, d2 in trials:

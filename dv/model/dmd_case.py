@@ -867,16 +867,17 @@ def _build_phase(spec, out_dir, prefix, first, last):
             script.add('dump', f'{e["llr"]["out"]:x}', f'{8 * e["llr"]["words"] + GUARD:x}',
                        prefix + e['llr']['file'])
 
-    # counters and idle state
-    kinds = [e['kind'] for e in expected_bursts]
-    script.add('read', regs.LATE_COUNT, kinds.count('late'), MASK32)
-    script.add('read', regs.MISSED_COUNT, kinds.count('no_uw'), MASK32)
-    script.add('read', regs.OVERRUN_COUNT, kinds.count('overrun'), MASK32)
-    script.add('read', regs.RPT_TAIL, total % (2 * case.ring_size), 0x1FF)
-    script.add('read', regs.STATUS, 1, 0x1FF07)
-    script.add('read', regs.IRQ_STATUS, int(total != reported), 0xF)
-    script.write(regs.RPT_HEAD, total % (2 * case.ring_size))
-    script.add('read', regs.IRQ_STATUS, 0, 0xF)
+    # counters and idle state, which a case that stays halted checks from its own commands
+    if not spec.get('halt'):
+        kinds = [e['kind'] for e in expected_bursts]
+        script.add('read', regs.LATE_COUNT, kinds.count('late'), MASK32)
+        script.add('read', regs.MISSED_COUNT, kinds.count('no_uw'), MASK32)
+        script.add('read', regs.OVERRUN_COUNT, kinds.count('overrun'), MASK32)
+        script.add('read', regs.RPT_TAIL, total % (2 * case.ring_size), 0x1FF)
+        script.add('read', regs.STATUS, 1, 0x1FF07)
+        script.add('read', regs.IRQ_STATUS, int(total != reported), 0xF)
+        script.write(regs.RPT_HEAD, total % (2 * case.ring_size))
+        script.add('read', regs.IRQ_STATUS, 0, 0xF)
     for e in expected_bursts:
         if e['llr'] is not None:
             e['llr']['file'] = prefix + e['llr']['file']

@@ -16,7 +16,9 @@ NAMES = sorted(path.stem for path in CASES.glob('*.json'))
 
 # the withdraw sweep has no bursts, only register checks in the simulation
 SWEEPS = [name for name in NAMES if 'withdraw' in json.loads((CASES / f'{name}.json').read_text())]
-BURST_CASES = [name for name in NAMES if name not in SWEEPS]
+# which bursts a halted race case reports depends on its timing, so only the race rules judge it
+HALTS = [name for name in NAMES if json.loads((CASES / f'{name}.json').read_text()).get('halt')]
+BURST_CASES = [name for name in NAMES if name not in SWEEPS + HALTS]
 
 
 def hex_lines(data):

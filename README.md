@@ -420,10 +420,18 @@ Demodulator:
 - `make coverage` runs the demodulator's cases with seed 1 whatever its
   `--seed`.
 - The demodulator's race campaign (`dv/dmd_race_campaign.py`, outside CI) ran
-  444 seeds for about 16 minutes and found no fault of the design. It draws no
-  halt, report write error, watchdog or parity injection, accepts either
-  outcome for two causes within two cycles, and checks the writes of a stopped
-  burst against the sample times rather than by counting write addresses.
+  10,122 seeds for 90 minutes before it drew report write errors, and 3,578
+  seeds for 40 minutes with them, the last 1,834 under its present rules. It
+  found no fault of the design. About one seed in seven has a report slot that
+  answers with an error and so halts the block. The campaign draws no watchdog
+  or parity injection, and no slot rewrite in a seed that halts. It accepts
+  either outcome for two causes within two cycles, and checks the writes of a
+  stopped burst against the sample times rather than by counting write
+  addresses. It does not judge an `ABORT` written after a halt, for which the
+  specification gives no outcome. The specification does not bound the time
+  from a free read slot to the next read address, so a descriptor read issued
+  after a halt is accepted up to 8 cycles after the bus frees it, a figure
+  taken from the campaign's own runs.
 - `dv/run_dmd_tests.py` builds with up to eight jobs and has no option for
   fewer. The job count is part of its build stamp, so it and the demodulator's
   race campaign, which builds with two, rebuild the shared simulator over each
