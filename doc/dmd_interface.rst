@@ -1853,6 +1853,8 @@ cause and the current ``DESC_HEAD``. The block then stops fetching, stops
 every running burst and every pending burst whose ``arm[c]`` is high (Arming),
 drops every fetched descriptor, slot and queued report,
 and waits for its outstanding reads and writes, with ``STATUS.busy`` set.
+A descriptor read decided before the halt and still waiting for the bus
+goes out once the bus takes it, and its data is dropped.
 When drained it sets ``FATAL_INFO[16:8]`` to ``RPT_TAIL`` and is no longer
 busy. No report is written after the halt. A burst without a report written
 before the halt gets none, and its LLR bytes may be partly written, so
