@@ -191,7 +191,7 @@ Results
 -------
 
 The figures below are from the ``make coverage`` step of one ``.ci/run`` on
-this tree, in 877 s. Every run passed and left data. The figures change with
+this tree, pinned to two cores, in 1,036 s. Every run passed and left data. The figures change with
 the RTL and the tests, so the printout of the latest run is the reference.
 
 ============================  =====  ======  ========  ========
@@ -225,7 +225,7 @@ file                          lines  line %  branches  branch %
 ``wfec_dmd_ctrl.sv``             14   100.0         2     100.0
 ``wfec_dmd_ctrl_chan.sv``       145    99.3        74      98.6
 ``wfec_dmd_ctrl_conv.sv``        80   100.0        14      92.9
-``wfec_dmd_ctrl_fetch.sv``      254    98.8        78      96.2
+``wfec_dmd_ctrl_fetch.sv``      254    99.2        78      98.7
 ``wfec_dmd_ctrl_halt.sv``        38   100.0         6     100.0
 ``wfec_dmd_ctrl_regs.sv``       229    99.1        36      91.7
 ``wfec_dmd_ctrl_rpt.sv``        105   100.0        30     100.0
@@ -271,7 +271,7 @@ file                          lines  line %  branches  branch %
 ``wfec_vit_acs.sv``              83    98.8        26      96.2
 ``wfec_vit_best.sv``             43   100.0        12     100.0
 ``wfec_vit_wb.sv``               18   100.0         8     100.0
-total                          7861    99.5      2074      98.0
+total                          7861    99.5      2074      98.1
 ============================  =====  ======  ========  ========
 
 The two designs separately:
@@ -280,7 +280,7 @@ The two designs separately:
 design          lines                   branch arms
 ==============  ======================  ======================
 engine          3,667 of 3,673, 99.8 %  1,181 of 1,194, 98.9 %
-demodulator     4,157 of 4,188, 99.3 %  852 of 880, 96.8 %
+demodulator     4,158 of 4,188, 99.3 %  854 of 880, 97.0 %
 ==============  ======================  ======================
 
 The demodulator's files are those named ``wfec_dmd_*``. The RAM wrappers, FIFOs
@@ -329,9 +329,8 @@ file                            code that never ran
 ``wfec_dmd_ctrl_chan.sv``       a parity error on the response of an LLR
                                 write that completes after the burst's last
                                 request
-``wfec_dmd_ctrl_fetch.sv``      a descriptor read that completes after a
-                                halt, and an abort or channel disable while
-                                the head descriptor is converted
+``wfec_dmd_ctrl_fetch.sv``      an abort or channel disable while the head
+                                descriptor is converted
 ``wfec_dmd_ctrl_regs.sv``       the ``default`` arms of the two cases on the
                                 per-channel register field, whose four values
                                 all have arms; an exclusion would also take

@@ -166,11 +166,11 @@ issues.
 | recovery after an error or abort, to the completion write | within 2,000 cycles | 106 cycles at most at read and write latency 1 (a watchdog expiry in Execute, an abort in Execute behind a job) over descriptor, load and output bus errors, the watchdog in each step and aborts. A write-back ended by its first error takes 22 cycles at write latency 10 (output of 7 and of 64 bursts), 39 (HARQ write-back at K = 6144), 46 (group 9 on the first output word), and 539 at write latency 400 with a second output burst in flight. Each figure runs from the error response, the first beat without strobes, the watchdog expiry or the `ABORT` write (or from the record ahead, if later) to the B handshake of the job's record | `make test` (`builtin_err_*`) |
 | K = 512 convolutional job, four passes, Execute step | within 8,804 cycles | 8,756 cycles | `make test` (Viterbi unit testbench) |
 | TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles | `make test` (`enc_k6144_alone`) |
-| line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 98.0 % of branch arms (engine 99.8 % and 98.9 %, demodulator 99.3 % and 96.8 %), 191 of 191 functional points hit (142 of the engine, 49 of the demodulator); the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
+| line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 98.1 % of branch arms (engine 99.8 % and 98.9 %, demodulator 99.3 % and 97.0 %), 191 of 191 functional points hit (142 of the engine, 49 of the demodulator); the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
 | mutants, every unit of both blocks | each killed, proved equivalent or waived (at most two waived) | engine: 36 rows, 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived; demodulator: 38 rows (m38 to m77 without m46 and m51), 37 killed, m77 proved equivalent, none waived, none survived. `doc/test_plan.rst` gives the rows by unit and the particular case or check that kills some of them | `make mutants` |
 | `formal/vit` 16-state spread check to depth 8 (task `bmc4`), alone | outside CI, which must finish within 100 minutes on two cores | 878 s (759 s of process time). With it `make formal` took 38.5 minutes on two busy cores, and without it 7.3 minutes in `.ci/run` on two cores beside ram-map and coverage. Measured on an earlier tree and not on this one | `make formal-long`, `make formal` |
 | CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | this RTL in a clean clone with an empty HOME, beside a layout run on six threads, on a tree with six fewer demodulator race cases and a part path check (48 s) that this tree does not have: lint 19 s, test 334 s, elab 67 s, ram-map 145 s, coverage 877 s, mutants 2,333 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 3,355 s beside them, 3,831 s in all, every target passed | `.ci/run` |
-| CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | not measured on this tree. On an earlier tree the run reached lint, test, elab, ram-map and coverage in 2,358 s beside other runs; the proofs of this tree took 2,862 s of wall time beside the other targets on eight cores | `.ci/run` |
+| CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | this tree in a clean clone with an empty HOME, beside a layout run on the other six cores: lint 8 s, test 443 s, elab 39 s, ram-map 283 s, coverage 1,036 s, mutants 2,887 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 4,206 s beside them, 4,698 s (78 minutes) in all, every target passed | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | not measured after placement on this RTL. Synthesized on two threads in 707 s: 335,552 cells (32,169 flops), 9.89 mm2, 82 SRAM macros, worst setup slack +2.148 ns on the synthesized netlist (TNS 0), from `u_iter` into `u_siso` through a buffer with 338 loads that placement repair has not yet split. The global placement of 340,000 cells was not run, because it did not finish in an hour on three threads on an earlier tree. On an earlier tree, placed: -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf`, then `wfec_vit` (-1.502 ns), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns) | `make synth` (synthesis and its timing step) |
 | layout per part, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not met: no part laid out on this RTL with the present constraints. `wfec_siso` with an earlier form of the part budget stopped at global routing (GRT-0116, congestion after 5,091 hold cells), -2.05 ns setup after clock-tree synthesis; see known issues | `make pnr` |
 | gate-level check of this RTL's `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset. The routed netlists of `wfec_siso` (`tc_k40`, `tc_m64_m68_m416`) and `rest_cd` (`tc_k40`, `cc_k40`) pass in the engine, each with its reset check | `make gls`, `make gls GLS_PART=<part>` |
