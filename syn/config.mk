@@ -123,9 +123,8 @@ export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
 # The SRAM macros bring every pin out along one long edge, and the macro placer stacks them, so
 # the halo between two stacked macros carries their pins' nets out. With 20 um the global router
-# left overflow in those channels of wfec_siso and vit_rest. The LLR buffer's 24 macros in rest_rl
-# are wider.
-ifneq ($(filter siso rest_rl vit_rest,$(WFEC_PNR)),)
+# left overflow in those channels of wfec_siso. The LLR buffer's 24 macros in rest_rl are wider.
+ifneq ($(filter siso rest_rl,$(WFEC_PNR)),)
 export MACRO_PLACE_HALO = 20 50
 else
 export MACRO_PLACE_HALO = 20 20

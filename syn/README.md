@@ -126,7 +126,7 @@ unbuffered at that point. That exception is never read by a layout run.
 The core is sized for 40 % utilization, macros included, and keeps 20 um from the die edge
 for the platform's power ring. Macros are placed by the flow's macro placer with a halo of
 20 um. The SRAM macros bring their pins out along one long edge, and stacked macros route
-those pins' nets through the halo between them, so `wfec_siso`, `vit_rest` and `rest_rl` keep 50 um above
+those pins' nets through the halo between them, so `wfec_siso` and `rest_rl` keep 50 um above
 and below each macro. `pdn.tcl` is the platform grid plus a macro grid. The SRAM macros bring `VDD!`,
 `VDDARRAY!` and `VSS!` out as full-height Metal4 straps, which horizontal Metal5 stripes
 (2 um wide, 20 um pitch) join and connect to the TopMetal1 stripes of the core grid. Both
