@@ -73,7 +73,7 @@ else ifneq ($(filter $(WFEC_CUT_PARTS),$(WFEC_PNR)),)
 export DESIGN_NAME = $(or $(WFEC_TOP_$(WFEC_PNR)),wfec_top)
 export DESIGN_NICKNAME = wfec_$(WFEC_PNR)
 export SYNTH_NETLIST_FILES = $(WORK_HOME)/results/$(PLATFORM)/wfec_$(WFEC_PNR)_synth/base/1_2_cut.v
-# The cut brings thousands of unit pins out (8,575 for rest_cd), more than the die edge holds at
+# The cut brings thousands of unit pins out (8,583 for rest_cd), more than the die edge holds at
 # the placer's default spacing of two tracks, so pins may sit on every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else

@@ -172,7 +172,7 @@ issues.
 | CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | this RTL in a clean clone with an empty HOME, beside a layout run on six threads, on a tree with six fewer demodulator race cases and a part path check (48 s) that this tree does not have: lint 19 s, test 334 s, elab 67 s, ram-map 145 s, coverage 877 s, mutants 2,333 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 3,355 s beside them, 3,831 s in all, every target passed | `.ci/run` |
 | CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | this tree in a clean clone with an empty HOME, beside a layout run on the other six cores: lint 8 s, test 443 s, elab 39 s, ram-map 283 s, coverage 1,036 s, mutants 2,887 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 4,206 s beside them, 4,698 s (78 minutes) in all, every target passed | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | not measured after placement on this RTL. Synthesized on two threads in 707 s: 335,552 cells (32,169 flops), 9.89 mm2, 82 SRAM macros, worst setup slack +2.148 ns on the synthesized netlist (TNS 0), from `u_iter` into `u_siso` through a buffer with 338 loads that placement repair has not yet split. The global placement of 340,000 cells was not run, because it did not finish in an hour on three threads on an earlier tree. On an earlier tree, placed: -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf`, then `wfec_vit` (-1.502 ns), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns) | `make synth` (synthesis and its timing step) |
-| layout per part, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not met: no part laid out on this RTL with the present constraints. `wfec_siso` with an earlier form of the part budget stopped at global routing (GRT-0116, congestion after 5,091 hold cells), -2.05 ns setup after clock-tree synthesis; see known issues | `make pnr` |
+| layout per part, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not met. `wfec_siso` and `rest_cd` are routed with no DRC and meet setup at both corners, and miss hold at the fast corner by 0.227 ns and 0.299 ns on their outputs to other parts (`rest_cd` also by 0.031 ns at the slow corner). `vit_rest` and `rest_rl` stopped in global routing, and `vit_metric` and `rest_ie` were not laid out on this RTL; see known issues | `make pnr`, `make pnr-report` |
 | gate-level check of this RTL's `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset. The routed netlists of `wfec_siso` (`tc_k40`, `tc_m64_m68_m416`) and `rest_cd` (`tc_k40`, `cc_k40`) pass in the engine, each with its reset check | `make gls`, `make gls GLS_PART=<part>` |
 
 The demodulator's figures, against the targets of its plan:
@@ -205,33 +205,64 @@ of every job is printed in the test logs.
 Each line is a miss, a weakness or a part not yet done, with its reason. None
 is a known data corruption or hang.
 
-- The layout has not been completed. `make pnr` lays the engine out in six
-  parts of at most about 60,000 cells after the floorplan (`syn/README.md`):
+- The layout is not signed off. `make pnr` lays the engine out in six parts
+  of at most about 60,000 cells after the floorplan (`syn/README.md`):
   `wfec_siso` whole, `wfec_vit` as its metric array with the best state search
   (`vit_metric`) and the rest of the unit (`vit_rest`), and the rest of the
-  engine at `WFEC_KMAX` = 2048 as `rest_cd` (controller and DMA),
-  `rest_rl` (rate de-matcher and LLR buffer) and `rest_ie` (turbo sequencer,
-  interleaver and encoders), each with the top level's merges into its units. No part has been laid out on
-  this RTL with the constraints of `syn/constraint.sdc` as they stand, so no
-  part is signed off. The one run of this RTL, `wfec_siso` (42,898 cells after
-  the floorplan, 20 macros, six threads), was built with an earlier form of the
-  constraints: ports between parts at 3.0 ns in and 9.5 ns out for setup and
-  0.5 ns in and -0.5 ns out for hold, with a hold margin of 0.35 ns. Its worst
-  setup slack at the slow corner was -0.92 ns after placement and -2.05 ns
-  after clock-tree synthesis (TNS -43.48 ns), all on outputs, because the 3.0
-  ns arrival allowed less than a part's own clock tree (1.9 ns of insertion
-  delay). The hold repair then inserted 5,091 delay cells (5.3 % of the area),
-  most of them at inputs held for only 0.5 ns against that tree, and global
-  routing stopped with GRT-0116 (congestion, 7,226 overflowed edges, most on
-  Metal2 and Metal4) after 51 minutes. The constraints were changed after
-  that run to their present form (half the period each way, 1.0 ns of hold).
-  On that run's clock-tree netlist with placement parasitics, timed by hand
-  in OpenSTA at the slow corner, the worst output arrived 4.84 ns after the
-  clock edge (`o_inject_taken`) and the worst input path had 3.51 ns of slack
-  at 3.0 ns of input delay, so under the present figures they would have
-  +1.16 ns and +0.26 ns. A layout of all six parts with the present constraints
-  takes more than this machine gives one session (about 30,000 cells an hour
-  on six threads).
+  engine at `WFEC_KMAX` = 2048 as `rest_cd` (controller and DMA), `rest_rl`
+  (rate de-matcher and LLR buffer) and `rest_ie` (turbo sequencer,
+  interleaver and encoders), each with the top level's merges into its units.
+  The runs on this RTL and these constraints, on six threads (the second
+  `vit_rest` attempt on two), with the figures of `make pnr-report`, are
+  these.
+
+  | part | cells after floorplan, routed | macros | routing | setup slack, slow and fast | hold slack, slow and fast |
+  |---|---|---|---|---|---|
+  | `wfec_siso` | 42,898, 55,198 | 20 | every net, no DRC or antenna violation | +1.192 ns, +3.912 ns | +0.681 ns, -0.227 ns (35 outputs, TNS -3.22 ns) |
+  | `rest_cd` | 47,289, 67,793 | 4 | every net, no DRC or antenna violation | +0.380 ns, +3.876 ns | -0.031 ns (1 SRAM data pin), -0.299 ns (2,498 outputs, TNS -465.86 ns) |
+  | `vit_rest` | 8,906, not routed | 10 | global routing stopped with GRT-0116 | not timed | not timed |
+  | `rest_rl` | 47,877, not routed | 24 | global routing stopped with GRT-0116 | -2.67 ns after clock-tree synthesis (slow) | not timed |
+
+  `vit_metric` and `rest_ie` have not been laid out on this RTL, because the
+  runs above took the time of the session. `wfec_siso`, `rest_cd` and
+  `vit_rest` have each had two attempts and `rest_rl` one, and all four are
+  listed as misses.
+
+  The hold misses at the fast corner lie on outputs to other parts, which
+  must hold for 1.0 ns after the clock edge. The routed clock trees reach the
+  output registers about 0.7 ns after the edge at the fast corner. The flow's
+  hold repair works on estimated parasitics, with which the outputs of
+  `rest_cd` have +0.198 ns of hold slack at the fast corner (checked on the
+  routed database). The extracted parasitics of the routed design put them
+  0.5 ns earlier, and nothing repairs hold after detailed routing. `wfec_siso`
+  also skips the repair after global routing (next item). The miss of
+  `rest_cd` at the slow corner is one input of an SRAM macro in the DMA's
+  load buffer.
+
+  `vit_rest` stopped in global routing with 71 overflowed edges, at 7 % of
+  the routing resources, in the gcells beside the pins of the LLR buffer
+  response (`i_buf_rsp`). The cut's ports sit on every track of the die edge
+  (`PLACE_PINS_ARGS` in `config.mk`), so that bus enters the die densely.
+  A second attempt with 50 um of macro halo, as `wfec_siso` has, overflowed
+  129 edges in the same place, so the halo stays at 20 um.
+
+  `rest_rl` stopped in global routing with 2,501 overflowed edges at 28 % of
+  the routing resources (11.4 m of wire, against 3.7 m for `rest_cd`), most
+  of it on the nets between the 24 macros of the LLR buffer and the wide
+  request ports of the sequencer, the encoder and the Viterbi unit. After
+  clock-tree synthesis it missed setup by 2.67 ns at the slow corner (TNS
+  -5.76 ns) on the load beat ready (`o_load_beat_ready` of `wfec_ratedm`),
+  which leaves the part 8.67 ns after the clock edge against the 6.0 ns that
+  a port between parts allows. It is formed from the combining buffers' key
+  registers through their key compare without a register, so the part cannot
+  meet its port budget until that output is registered or the compare
+  shortened.
+
+  The flow's final report of `wfec_siso` stopped with PSM-0069, because 220
+  fill cells in a 40 um gap between two macros have no connection to VSS. Its
+  final timing was taken on the routed database with the constraints of the
+  fill step. The routed netlists of `wfec_siso` and `rest_cd` pass
+  `make gls GLS_PART=<part>`.
 - The `wfec_siso` layout skips the flow's repair after global routing, because
   that repair stopped with OpenROAD's GRT-0183 fault in the incremental
   router, and keeps a hold margin of 0.35 ns at clock-tree synthesis to make

@@ -67,10 +67,13 @@ ports counting the clock and the reset and the joins counted in bits.
 
 | part | cells after floorplan | macros | ports | joins dropped |
 |---|---|---|---|---|
-| `rest_cd` | 46,852 | 4 | 8,575 | 6,146 |
-| `rest_rl` | 48,084 | 24 | 7,381 | 3,399 |
+| `rest_cd` | 47,289 | 4 | 8,583 | 6,146 |
+| `rest_rl` | 47,877 | 24 | 7,382 | 3,399 |
 | `rest_ie` | 56,684 | 1 | 7,324 | 5,776 |
-| `vit_rest` | 8,912 | 10 | 2,374 | 0 |
+| `vit_rest` | 8,906 | 10 | 2,378 | 0 |
+
+The joins and the row of `rest_ie` were counted on an earlier tree and have not been counted
+again on this one.
 
 ## Constraints
 
