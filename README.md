@@ -224,7 +224,7 @@ is a known data corruption or hang.
   | `rest_rl` | 47,877, not routed | 24 | global routing stopped with GRT-0116 | -2.67 ns after clock-tree synthesis (slow) | not timed |
 
   `vit_metric` and `rest_ie` have not been laid out on this RTL, because the
-  runs above took the time of the session. `wfec_siso`, `rest_cd` and
+  runs above took the time available. `wfec_siso`, `rest_cd` and
   `vit_rest` have each had two attempts and `rest_rl` one, and all four are
   listed as misses.
 
