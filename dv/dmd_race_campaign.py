@@ -502,10 +502,9 @@ def check_logs(spec, expected, log, data):
     halt = None
     slot = race.get('report_error')
     if slot is not None:
-        failed = [c for c, a, resp in log['b'] if a == RPT_BASE + 32 * slot and resp]
-        if not failed:
+        halt = halt_cycle(log, slot)
+        if halt is None:
             return problems + [f'no error response to a report write into slot {slot}']
-        halt = failed[0]
 
     # doorbells: forward moves are accepted, a withdrawal only before the fetch decides
     tail = race['first_tail']
@@ -562,14 +561,7 @@ def check_logs(spec, expected, log, data):
 
     # causes: aborts by number, channel disables, error responses
     aborts = [(c, v) for c, a, v, err in log['p'] if a == regs.ABORT and not err]
-    disables = {}
-    mask = race['enable']
-    for c, a, v, err in log['p']:
-        if a == regs.CH_ENABLE and not err:
-            for ch in range(8):
-                if mask >> ch & 1 and not v >> ch & 1:
-                    disables.setdefault(ch, c)
-            mask = v
+    disables = first_disables(log, race['enable'])
     releases = [c for c, on in log['h'] if not on]
 
     bursts = {}
@@ -708,6 +700,31 @@ def check_logs(spec, expected, log, data):
         if not reads or reads[0] >= c:
             problems.append(f'case: slot {pointer} rewritten in cycle {c} before its read')
     return problems
+
+
+def first_disables(log, enable):
+    """The cycle of each channel's first CH_ENABLE fall."""
+    disables = {}
+    mask = enable
+    for c, a, v, err in log['p']:
+        if a == regs.CH_ENABLE and not err:
+            for ch in range(8):
+                if mask >> ch & 1 and not v >> ch & 1:
+                    disables.setdefault(ch, c)
+            mask = v
+    return disables
+
+
+def halt_cycle(log, slot):
+    """The error response to the report write into the drawn slot, or None."""
+    return next((c for c, a, resp in log['b'] if a == RPT_BASE + 32 * slot and resp), None)
+
+
+def written_in_full(e):
+    """A burst's LLR buffer as if every request had been written."""
+    return bytes.fromhex(e['llr']['data']) + \
+        bytes([dmd_case.FILL]) * (8 * e['llr']['words'] - len(e['llr']['data']) // 2
+                                  + dmd_case.GUARD)
 
 
 def halt_problems(log, slot, halt, report_b):
@@ -1016,9 +1033,7 @@ def selftest(case_dir):
             if e['llr'] is not None and got.llr_bytes < 2 * e['llr']['words'] * 4 and stops \
                     and b.bound(max(stops)) < len(e['llr']['requests']) - 1:
                 d = copy.deepcopy(data)
-                d['llr'][e['llr']['file']] = bytes.fromhex(e['llr']['data']) + \
-                    bytes([dmd_case.FILL]) * (8 * e['llr']['words'] - len(e['llr']['data']) // 2
-                                              + dmd_case.GUARD)
+                d['llr'][e['llr']['file']] = written_in_full(e)
                 total = sum(r[2] for r in e['llr']['requests'])
                 d2 = copy.deepcopy(d)
                 got2 = report.unpack(d2['reports'][k][1])._replace(llr_bytes=total)
@@ -1043,13 +1058,7 @@ def selftest(case_dir):
 
     # an ABORT in the read of a descriptor whose channel was disabled earlier, reported as
     # its failed check
-    mask = spec['race']['enable']
-    disabled = {}
-    for c, a, v, err in log['p']:
-        if a == regs.CH_ENABLE and not err:
-            disabled.update({ch: c for ch in range(8) if mask >> ch & 1 and not v >> ch & 1
-                             and ch not in disabled})
-            mask = v
+    disabled = first_disables(log, spec['race']['enable'])
     for k, (pointer, words) in enumerate(data['reports']):
         got = report.unpack(words)
         e = next(x for x in expected['bursts'] if x['pointer'] % report.SEQ_MOD == got.seq)
@@ -1107,7 +1116,7 @@ def selftest(case_dir):
     # and the state after the drain changed
     slot = spec['race'].get('report_error')
     if slot is not None:
-        halt = next(c for c, a, resp in log['b'] if a == RPT_BASE + 32 * slot and resp)
+        halt = halt_cycle(log, slot)
         l2 = copy.deepcopy(log)
         l2['aw'].append((halt + 5, halt + 5, RPT_BASE + 32 * ((slot + 1) % size)))
         trials.append(('a report write after the halt', l2, data))
@@ -1133,9 +1142,7 @@ def selftest(case_dir):
                 continue
             if b.bound(halt + TIE) < len(e['llr']['requests']) - 1 and not b.err:
                 d = copy.deepcopy(data)
-                d['llr'][e['llr']['file']] = bytes.fromhex(e['llr']['data']) + \
-                    bytes([dmd_case.FILL]) * (8 * e['llr']['words'] - len(e['llr']['data']) // 2
-                                              + dmd_case.GUARD)
+                d['llr'][e['llr']['file']] = written_in_full(e)
                 trials.append(('burst dropped at the halt with every LLR request written', log,
                                d))
                 break

@@ -448,6 +448,8 @@ class Checker:
                     if not outcomes[-1]:
                         break
                 self.problems += outcomes[-1]
+                # checked with its option above
+                stop = None
         elif code == 2:
             groups = [(c, v) for c, v in self.injects if v == detail and c < rec_aw_cycle]
             if not groups:
@@ -687,7 +689,7 @@ def tamperings(case, text):
         yield 'no error on a stopped job', edit(failed[0], 3, f'{int(words[3], 16) & ~0xF000:x}')
         yield 'detail of a stopped job', edit(failed[0], 4, f'{int(words[4], 16) ^ 0x40:x}')
     log = parse_log(text)
-    checker = Checker(case, plan, [], log)
+    checker = Checker(case, plan, errors, log)
     for i in failed:
         words = lines[i].split()
         w0 = int(words[3], 16)
@@ -724,11 +726,10 @@ def tamperings(case, text):
             late = f'RACE ar {cycle} {cycle} {job["src"][0]:x}'
             yield 'a read burst after the stop', '\n'.join(lines + [late]) + '\n'
             break
-    judged = Checker(case, plan, errors, log)
-    judged.run()
-    if judged.stops:
+    checker.run()
+    if checker.stops:
         # the first cycle past every allowance for a late write valid
-        index, stop = min(judged.stops.items())
+        index, stop = min(checker.stops.items())
         freed = [aw[1] for aw in log['aw'] if aw[1] >= stop] + \
             [b[0] for b in log['b'] if b[0] >= stop]
         cycle = stop + LATE_WRITE + QUEUED + 1
