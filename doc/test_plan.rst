@@ -240,7 +240,12 @@ item                        contents
                             writes, phase bit and ring space (unbounded); jobs
                             in flight, one record per fetched job, record
                             index and the 30-cycle abort bound (depth 40, ring
-                            of two)
+                            of two). Units, checker and bus clients answer
+                            within three cycles, so the 30 cycles bound the
+                            controller's own share, not the time from an
+                            ``ABORT`` to the record (M + 64 cycles for a
+                            TC_DEC job stopped in Execute, as the interface
+                            specification states)
 ``formal/out_client``,      mutants m31 and m34 change no output (unbounded)
 ``formal/vit_wb``
 ``formal/dmd_dma_wr``       mutant m77 of the demodulator DMA never changes

@@ -163,7 +163,7 @@ issues.
 | eight back-to-back K = 4096 turbo jobs, six iterations, read latency 20 | at most 3.3 cycles per bit (108,134 cycles) | 106,084 cycles, 3.24 cycles per bit | `make test` (`tc_throughput`) |
 | turbo fixed point against double-precision log-MAP at FER 1e-2, K = 1658, rate 1/3, 8 iterations, 2,000 frames a point | gap at most 0.3 dB | 0.137 dB (float 0.693 dB, fixed 0.830 dB) | `make accuracy` |
 | Viterbi fixed point against exhaustive ML at FER 1e-2, K = 40, 4 passes, 8,000 frames a point | gap at most 0.2 dB | rate 1/2 (561, 753): 0.075 dB, rate 1/3 (557, 663, 711): 0.044 dB | `make accuracy` |
-| recovery after an error or abort, to the completion write | within 2,000 cycles | 106 cycles at most at read and write latency 1 (a watchdog expiry in Execute, an abort in Execute behind a job) over descriptor, load and output bus errors, the watchdog in each step and aborts. A write-back ended by its first error takes 22 cycles at write latency 10 (output of 7 and of 64 bursts), 39 (HARQ write-back at K = 6144), 46 (group 9 on the first output word), and 539 at write latency 400 with a second output burst in flight. Each figure runs from the error response, the first beat without strobes, the watchdog expiry or the `ABORT` write (or from the record ahead, if later) to the B handshake of the job's record | `make test` (`builtin_err_*`) |
+| recovery after an error or abort, to the completion write | within 2,000 cycles | 106 cycles at most at read and write latency 1 (a watchdog expiry in Execute, an abort in Execute behind a job) over descriptor, load and output bus errors, the watchdog in each step and aborts in each step. The stops in Execute these figures time are of TC_DEC jobs at K = 1000 (M = 250), each at one time in its half-iteration; a K = 6144 job aborted in Execute with the completion ring full is timed from the release of the ring. A TC_DEC job stopped in Execute first runs the address stream of its half-iteration to its end and takes up to M + 64 cycles, as the specification states (1,600 at K = 6144); no test here measures that worst case. A write-back ended by its first error takes 22 cycles at write latency 10 (output of 7 and of 64 bursts), 39 (HARQ write-back at K = 6144), 46 (group 9 on the first output word), and 539 at write latency 400 with a second output burst in flight. Each figure runs from the error response, the first beat without strobes, the watchdog expiry or the `ABORT` write (or from the record ahead, if later) to the B handshake of the job's record | `make test` (`builtin_err_*`) |
 | K = 512 convolutional job, four passes, Execute step | within 8,804 cycles | 8,756 cycles | `make test` (Viterbi unit testbench) |
 | TC_ENC K = 6,144, E = 18,432, alone, admission to completion record | stated, no target | 7,026 cycles | `make test` (`enc_k6144_alone`) |
 | line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 98.1 % of branch arms (engine 99.8 % and 98.9 %, demodulator 99.3 % and 97.0 %), 191 of 191 functional points hit (142 of the engine, 49 of the demodulator); the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
@@ -280,7 +280,13 @@ is a known data corruption or hang.
   bound are checked to depth 40 with a ring of two entries. The 64-cycle
   completion bound cannot fail within that depth. Halts, the watchdog,
   completion-write errors and larger rings are left out. Both bounds are also
-  concurrent assertions checked in every top-level test.
+  concurrent assertions checked in every top-level test. In the proof every
+  unit, checker and bus client answers within three cycles of its start, and
+  the concurrent assertion counts only cycles in which the controller waits
+  for nothing (no bus client, unit, checker or firmware). The 30 cycles bound
+  the controller's own share, not the time from an `ABORT` to the record; for
+  the whole engine that is the specification's M + 64 cycles for a TC_DEC job
+  stopped in Execute.
 - `formal/siso` proves the inductive step per state row, and its base case
   (zero metrics) is argued rather than run.
 - `formal/enc` replaces the LLR buffer by a model that keeps bit 0 of each
