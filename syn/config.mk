@@ -75,7 +75,9 @@ export DESIGN_NICKNAME = wfec_$(WFEC_PNR)
 export SYNTH_NETLIST_FILES = $(WORK_HOME)/results/$(PLATFORM)/wfec_$(WFEC_PNR)_synth/base/1_2_cut.v
 # The cut brings thousands of unit pins out (8,583 for rest_cd), more than the die edge holds at
 # the placer's default spacing of two tracks, so pins may sit on every track.
+ifneq ($(WFEC_PNR),vit_rest)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 else
 export DESIGN_NAME = wfec_$(WFEC_PNR)
 export DESIGN_NICKNAME = wfec_$(WFEC_PNR)
@@ -106,10 +108,19 @@ endif
 
 export CORNERS = slow fast
 
+# extra hold target of the repair on the outputs to other parts (constraint.sdc)
+ifneq ($(WFEC_PART_PORTS),)
+export WFEC_HOLD_GUARD = 0.5
+endif
+
 # wfec_siso skips the hold repair after global routing, which cost it 0.28 ns of hold slack, so
 # its clock-tree repair keeps a larger margin
+# rest_cd keeps more for an SRAM data input of the DMA's load buffer, which missed hold at the
+# slow corner by 0.03 ns with 0.2 ns after routing
 ifeq ($(WFEC_PNR),siso)
 export HOLD_SLACK_MARGIN = 0.35
+else ifeq ($(WFEC_PNR),rest_cd)
+export HOLD_SLACK_MARGIN = 0.3
 else
 export HOLD_SLACK_MARGIN = 0.2
 endif
@@ -117,7 +128,14 @@ endif
 # floorplan and power grid of the layout runs
 # The platform's power ring sits 4.5 um outside the core and is 12 um wide, so the core keeps
 # 20 um from the die edge.
+# vit_rest is mostly macros with 2,378 ports, which at 40 % crowded the die edge so that the
+# global router overflowed beside the pins of the LLR buffer response. Its die is larger and its
+# pins keep the placer's default spacing.
+ifeq ($(WFEC_PNR),vit_rest)
+export CORE_UTILIZATION ?= 25
+else
 export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
@@ -130,6 +148,7 @@ else
 export MACRO_PLACE_HALO = 20 20
 endif
 export PDN_TCL = $(WFEC_ROOT)/syn/pdn.tcl
+export TAPCELL_TCL = $(WFEC_ROOT)/syn/tapcell.tcl
 
 # Setup repair at the floorplan times unplaced, unbuffered nets with wire load models. On
 # wfec_vit that gave -118 ns and no headway in 15 minutes. The floorplan only removes synthesis

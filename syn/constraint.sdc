@@ -15,6 +15,15 @@ set out_min 0.5
 set part_arrival [expr {$clk_period / 2.0}]
 set part_hold 1.0
 
+# A layout run repairs hold on its outputs to other parts against a later edge than the check,
+# by WFEC_HOLD_GUARD ns. Its clock tree on estimated parasitics reaches the output registers
+# about 0.5 ns later at the fast corner than the extracted tree does, which internal paths do
+# not see but outputs do. pnr_sta.tcl checks without the guard.
+set part_hold_guard 0.0
+if {[info exists ::env(WFEC_HOLD_GUARD)]} {
+  set part_hold_guard $::env(WFEC_HOLD_GUARD)
+}
+
 # integration: a moderate buffer drives every input, and every output sees a few loads and a wire
 set drive_cell sg13g2_buf_4
 set drive_pin X
@@ -63,5 +72,5 @@ foreach port $part_in {
 }
 foreach port $part_out {
   set_output_delay -max [expr {$clk_period - $part_arrival}] -clock core_clock $port
-  set_output_delay -min [expr {-$part_hold}] -clock core_clock $port
+  set_output_delay -min [expr {-$part_hold - $part_hold_guard}] -clock core_clock $port
 }

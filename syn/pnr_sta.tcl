@@ -1,7 +1,9 @@
 # figures of a finished layout run, read by scripts/pnr_report.py
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
-# the constraints as they stand, which may be newer than those the run was built with
+# the constraints as they stand, which may be newer than those the run was built with, and
+# without the hold guard of the repair
+unset -nocomplain ::env(WFEC_HOLD_GUARD)
 read_sdc $::env(SDC_FILE)
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
