@@ -21,7 +21,7 @@ SYN_WORK = $(abspath $(BUILD))/syn
 SYN_RESULTS = $(SYN_WORK)/results/ihp-sg13g2/wfec/base
 SYN_REPORTS = $(SYN_WORK)/reports/ihp-sg13g2/wfec/base
 
-.PHONY: all lint elab test formal formal-long mutants mutants-draw ram-map synth synth-dmd pnr pnr-report gls model-test accuracy accuracy-dmd coverage clean
+.PHONY: all lint elab test formal formal-long mutants mutants-draw ram-map synth synth-dmd pnr pnr-part pnr-report gls model-test accuracy accuracy-dmd coverage clean
 
 all: lint elab test
 
@@ -219,35 +219,44 @@ else
 	  $(DMD_LOGS)/sta_synth.log
 endif
 
-# layout runs, one after the other, of the parts of syn/config.mk: wfec_siso alone, wfec_vit in two
-# parts, and the rest of the engine in three parts at a reduced KMAX
+# layout runs of the parts of syn/config.mk: wfec_siso alone, wfec_vit in two parts, and the rest
+# of the engine in three parts at a reduced KMAX, PNR_JOBS parts at a time with PNR_CORES threads
+# each. pnr_report.py then judges every part, and fails on a part whose run stopped.
 PNR_PARTS = siso vit_metric vit_rest rest_cd rest_rl rest_ie
 PNR_UNITS ?= $(PNR_PARTS)
-PNR_CORES ?= 4
+PNR_JOBS ?= 3
+PNR_CORES ?= 3
 ORFS_PNR = cd $(SYN_WORK) && MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(PNR_CORES)
-PART_SYNTH = $(SYN_WORK)/results/ihp-sg13g2/wfec_$${unit}_synth/base
+PART_SYNTH = $(SYN_WORK)/results/ihp-sg13g2/wfec_$(PNR_PART)_synth/base
+PART_LOG = $(SYN_WORK)/pnr_$(PNR_PART).log
+PART_LOGS = $(SYN_WORK)/logs/ihp-sg13g2/wfec_$(PNR_PART)/base
 
 pnr:
 	mkdir -p $(SYN_WORK)
-	@for unit in $(PNR_UNITS); do \
-	  echo "pnr: wfec_$$unit, log $(SYN_WORK)/pnr_$$unit.log"; \
-	  case $$unit in rest_* | vit_rest) \
-	    $(ORFS_PNR) WFEC_PNR=$${unit}_synth $(PART_SYNTH)/1_2_yosys.v > $(SYN_WORK)/pnr_$$unit.log 2>&1 && \
-	    $(ORFS_PNR) WFEC_PNR=$${unit}_synth run-yosys RUN_YOSYS_ARGS="-c $(abspath syn/cut.tcl)" \
-	      WFEC_CUT_IN=$(PART_SYNTH)/1_2_yosys.v WFEC_CUT_OUT=$(PART_SYNTH)/1_2_cut.v \
-	      >> $(SYN_WORK)/pnr_$$unit.log 2>&1 || continue;; \
-	  esac; \
-	  $(ORFS_PNR) WFEC_PNR=$$unit $(SYN_WORK)/results/ihp-sg13g2/wfec_$$unit/base/2_1_floorplan.odb \
-	    >> $(SYN_WORK)/pnr_$$unit.log 2>&1 && \
-	  $(ORFS_PNR) WFEC_PNR=$$unit run RUN_SCRIPT=$(abspath syn/pnr_cells.tcl) \
-	    RUN_LOG_NAME_STEM=pnr_cells > /dev/null 2>&1 && \
-	  grep '^cells after floorplan' $(SYN_WORK)/logs/ihp-sg13g2/wfec_$$unit/base/pnr_cells.log && \
-	  $(ORFS_PNR) WFEC_PNR=$$unit >> $(SYN_WORK)/pnr_$$unit.log 2>&1 && \
-	  $(ORFS_PNR) WFEC_PNR=$$unit run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) \
-	    RUN_LOG_NAME_STEM=pnr_sta > /dev/null 2>&1; \
-	done
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I @ $(MAKE) --no-print-directory pnr-part \
+	  PNR_PART=@ || true
 	$(PYTHON) scripts/pnr_report.py --work $(SYN_WORK) $(addprefix wfec_,$(PNR_UNITS))
+
+# one part; a cut part is synthesized and cut first. The figures of an earlier run are removed
+# so that a run that stops leaves none behind.
+pnr-part:
+	@echo "pnr: wfec_$(PNR_PART), log $(PART_LOG)"
+	@rm -f $(PART_LOGS)/pnr_sta.log
+	@: > $(PART_LOG)
+ifneq ($(filter rest_% vit_rest,$(PNR_PART)),)
+	@$(ORFS_PNR) WFEC_PNR=$(PNR_PART)_synth $(PART_SYNTH)/1_2_yosys.v >> $(PART_LOG) 2>&1
+	@$(ORFS_PNR) WFEC_PNR=$(PNR_PART)_synth run-yosys RUN_YOSYS_ARGS="-c $(abspath syn/cut.tcl)" \
+	  WFEC_CUT_IN=$(PART_SYNTH)/1_2_yosys.v WFEC_CUT_OUT=$(PART_SYNTH)/1_2_cut.v >> $(PART_LOG) 2>&1
+endif
+	@$(ORFS_PNR) WFEC_PNR=$(PNR_PART) $(SYN_WORK)/results/ihp-sg13g2/wfec_$(PNR_PART)/base/2_1_floorplan.odb \
+	  >> $(PART_LOG) 2>&1
+	@$(ORFS_PNR) WFEC_PNR=$(PNR_PART) run RUN_SCRIPT=$(abspath syn/pnr_cells.tcl) \
+	  RUN_LOG_NAME_STEM=pnr_cells > /dev/null 2>&1
+	@grep '^cells after floorplan' $(PART_LOGS)/pnr_cells.log | sed 's/^/wfec_$(PNR_PART): /'
+	@$(ORFS_PNR) WFEC_PNR=$(PNR_PART) >> $(PART_LOG) 2>&1
+	@$(ORFS_PNR) WFEC_PNR=$(PNR_PART) run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) \
+	  RUN_LOG_NAME_STEM=pnr_sta > /dev/null 2>&1
 
 # figures of layout runs that finished earlier or in the background
 pnr-report:

@@ -88,7 +88,8 @@ again on this one.
 | ports between parts, input delay, max and min | 6.25 ns, 1.0 ns |
 | ports between parts, output delay, max and min | 6.25 ns, -1.0 ns |
 | corners | slow (1.08 V, 125 C), fast (1.32 V, -40 C; SRAM -55 C) |
-| hold repair margin | 0.2 ns |
+| hold repair margin | 0.2 ns (0.3 ns for `rest_cd`, 0.35 ns for `wfec_siso`) |
+| hold guard of the repair on ports between parts, outputs | 0.5 ns |
 
 The block ports (APB, AXI and `o_irq`) are met by the integration. A port between parts is
 every port of `wfec_siso` and `wfec_vit_metric`, every port of the rest of `wfec_vit`, and every
@@ -116,6 +117,14 @@ Two conditions are not checked by any run. The clock trees of the parts are buil
 skew between the clock pins of two parts must stay within the clock uncertainty (0.25 ns for
 setup, 0.10 ns for hold). The wire between two parts belongs to neither run and is not timed.
 
+The repair of a layout run times its outputs to other parts against a hold figure 0.5 ns larger
+than the check (`WFEC_HOLD_GUARD` in `config.mk`, read by `constraint.sdc`). The clock tree that
+the repair times on estimated parasitics reaches the output registers about 0.5 ns later at the
+fast corner than the extracted tree of the routed design does. Paths between registers of one
+part do not see that difference, because both ends sit on the same tree, but an output's hold
+depends on the whole latency. `pnr_sta.tcl` reads `constraint.sdc` without the guard, so a part
+is judged by the figures of the table above.
+
 The layout runs carry no timing exception. The `wfec_siso` run skips the flow's
 repair after global routing (`SKIP_INCREMENTAL_REPAIR`), because that repair
 stopped with GRT-0183 (heap underflow during 3D maze routing), a fault of the
@@ -127,19 +136,29 @@ unbuffered at that point. That exception is never read by a layout run.
 ## Floorplan and power
 
 The core is sized for 40 % utilization, macros included, and keeps 20 um from the die edge
-for the platform's power ring. Macros are placed by the flow's macro placer with a halo of
-20 um. The SRAM macros bring their pins out along one long edge, and stacked macros route
-those pins' nets through the halo between them, so `wfec_siso` and `rest_rl` keep 50 um above
-and below each macro. `pdn.tcl` is the platform grid plus a macro grid. The SRAM macros bring `VDD!`,
-`VDDARRAY!` and `VSS!` out as full-height Metal4 straps, which horizontal Metal5 stripes
-(2 um wide, 20 um pitch) join and connect to the TopMetal1 stripes of the core grid. Both
-macro supplies are tied to `VDD`.
+for the platform's power ring. `vit_rest`, which is mostly macros and has 2,378 ports, is sized
+for 25 % and keeps the pin placer's default spacing of two tracks, because at 40 % with a pin on
+every track the global router overflowed beside the pins of the LLR buffer response.
+
+Macros are placed by the flow's macro placer with a halo of 20 um. The SRAM macros bring their
+pins out along one long edge, and stacked macros route those pins' nets through the halo between
+them, so `wfec_siso` and `rest_rl` keep 50 um above and below each macro.
+
+`pdn.tcl` is the platform grid plus a macro grid. The rails of the cell rows reach the grid only
+where a TopMetal1 stripe crosses them (75.6 um pitch), so `tapcell.tcl` removes every row
+segment shorter than 78 um. Such a segment, left between two macros, was filled with cells whose
+rails had no connection to VSS (PSM-0069 in the final report of `wfec_siso`). The SRAM macros
+bring `VDD!`, `VDDARRAY!` and `VSS!` out as full-height Metal4 straps, which horizontal Metal5
+stripes (2 um wide, 20 um pitch) join and connect to the TopMetal1 stripes of the core grid.
+Both macro supplies are tied to `VDD`.
 
 ## Reading the results
 
-`make pnr` runs the units of `PNR_UNITS` one after the other with `PNR_CORES` threads and then
-`scripts/pnr_report.py`. A run that is started by hand or still going is read with
-`make pnr-report PNR_UNITS=vit`. The report needs the timing log that `pnr_sta.tcl` writes after
+`make pnr` lays out the parts of `PNR_UNITS` (all six by default), `PNR_JOBS` at a time (3) with
+`PNR_CORES` threads each (3), and then runs `scripts/pnr_report.py`, which fails when a part
+misses or its run stopped. `make pnr-part PNR_PART=<part>` runs one part without the report.
+Each part's flow output goes to `build/syn/pnr_<part>.log`. A run that is started by hand or
+still going is read with `make pnr-report PNR_UNITS=vit_rest`. The report needs the timing log that `pnr_sta.tcl` writes after
 the final stage and the router's DRC report, and fails when either, or a section of either, is
 missing. `pnr_sta.tcl` reads `constraint.sdc` again over the flow's final constraints, so a
 routed part is judged by the constraints as they stand.
