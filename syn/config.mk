@@ -75,7 +75,11 @@ export DESIGN_NICKNAME = wfec_$(WFEC_PNR)
 export SYNTH_NETLIST_FILES = $(WORK_HOME)/results/$(PLATFORM)/wfec_$(WFEC_PNR)_synth/base/1_2_cut.v
 # The cut brings thousands of unit pins out (8,583 for rest_cd), more than the die edge holds at
 # the placer's default spacing of two tracks, so pins may sit on every track.
-ifneq ($(WFEC_PNR),vit_rest)
+ifeq ($(WFEC_PNR),vit_rest)
+# the two rows of macros of macro_rows.tcl cover the left of the lower and upper edges
+export PLACE_PINS_ARGS = -exclude bottom:0-1330 -exclude top:0-1330
+export POST_MACRO_PLACE_TCL = $(WFEC_ROOT)/syn/macro_rows.tcl
+else
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 else
@@ -128,9 +132,8 @@ endif
 # floorplan and power grid of the layout runs
 # The platform's power ring sits 4.5 um outside the core and is 12 um wide, so the core keeps
 # 20 um from the die edge.
-# vit_rest is mostly macros with 2,378 ports, which at 40 % crowded the die edge so that the
-# global router overflowed beside the pins of the LLR buffer response. Its die is larger and its
-# pins keep the placer's default spacing.
+# vit_rest is mostly macros, placed in two rows by macro_rows.tcl, with 2,378 ports on the edges
+# that the rows leave free
 ifeq ($(WFEC_PNR),vit_rest)
 export CORE_UTILIZATION ?= 25
 else
