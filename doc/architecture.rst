@@ -434,7 +434,16 @@ module                     contents
 ``wfec_ratedm_client``     request, flush and drain of one DMA client
 ``wfec_ratedm_out``        write-back sequence, packer and its DMA client
 ``wfec_ratedm_read``       write-back reader over the circular buffer
+``wfec_skid``              two-entry skid buffer, one on each beat input
 =========================  ====================================================
+
+The load and HARQ read beats enter through a ``wfec_skid`` each, and the engine
+takes them from the skid buffer. Its ready is a flop that is set while the
+second entry is free, so ``o_load_beat_ready`` and ``o_hrd_beat_ready`` leave
+the unit straight from flops and not from the key compare of the combining
+buffers. A skid buffer passes one beat a cycle and adds one cycle of latency.
+Its entries hold the beat with its ``err`` and ``parity`` flags unchanged and
+no parity bit of their own, as in the other small flop queues.
 
 Each combining buffer closes slices of eight entries of one word and lane and
 queues them for the load port. A slice whose positions have already been
@@ -467,11 +476,14 @@ The load, HARQ read and write-back each drive one ``wfec_ratedm_client``. The
 request is raised at the job start, and once more for the load at the end of
 the HARQ pass. A stop drops a request that has not been taken. A request that
 has been taken is flushed once and then drained until its done arrives,
-because the DMA can still deliver beats or responses for it. The step reports
-done only after every client is idle. The combining buffers drop their open and
-queued slices while the step is stopped, because once it is idle the load port
-serves the half of a write-back. A stop in the last cycle of the drain takes
-the place of the drain's done, so the step still gives one done.
+because the DMA can still deliver beats or responses for it. The stopped step
+also takes every beat held in either skid buffer, including one taken before
+its client's done. The step reports done only after every client is idle and
+both skid buffers are empty, so no beat is left for the next job. The combining
+buffers drop their open and queued slices while the step is stopped, because
+once it is idle the load port serves the half of a write-back. A stop in the
+last cycle of the drain takes the place of the drain's done, so the step still
+gives one done.
 
 Throughput
 ----------

@@ -4,6 +4,7 @@ rtl/wfec_ram_sp.sv
 rtl/wfec_ram_2p.sv
 rtl/wfec_fifo.sv
 rtl/wfec_fifo_ram.sv
+rtl/wfec_skid.sv
 rtl/wfec_out_client.sv
 rtl/wfec_dma_split.sv
 rtl/wfec_dma_fifo.sv

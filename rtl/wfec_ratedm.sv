@@ -91,6 +91,16 @@ module wfec_ratedm
   logic [BYTES_W-1:0] load_bytes_r;
   logic raw_r;
 
+  // beat skid buffers
+  logic load_beat_valid;
+  logic load_beat_valid_nxt;
+  dma_rd_beat_t load_beat;
+  logic load_beat_ready;
+  logic hrd_beat_valid;
+  logic hrd_beat_valid_nxt;
+  dma_rd_beat_t hrd_beat;
+  logic hrd_beat_ready;
+
   // harq combining runs a first pass over the stored values from position 0
   logic harq_pass_r, harq_pass_nxt;
   logic pass_end;
@@ -210,17 +220,47 @@ module wfec_ratedm
       .o_addr     (trk_addr)
   );
 
+  // The beat readies leave from the skid buffers' flops. A beat taken by a skid buffer belongs to
+  // the job in progress, so RDM_STOP drains both and ends only once they are empty.
+  wfec_skid #(
+      .WIDTH($bits(dma_rd_beat_t))
+  ) u_load_skid (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_load_beat_valid),
+      .i_data      (i_load_beat),
+      .o_ready     (o_load_beat_ready),
+      .o_valid     (load_beat_valid),
+      .o_data      (load_beat),
+      .i_ready     (load_beat_ready),
+      .o_valid_next(load_beat_valid_nxt)
+  );
+
+  wfec_skid #(
+      .WIDTH($bits(dma_rd_beat_t))
+  ) u_hrd_skid (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_hrd_beat_valid),
+      .i_data      (i_hrd_beat),
+      .o_ready     (o_hrd_beat_ready),
+      .o_valid     (hrd_beat_valid),
+      .o_data      (hrd_beat),
+      .i_ready     (hrd_beat_ready),
+      .o_valid_next(hrd_beat_valid_nxt)
+  );
+
   // beats come from the harq buffer in the first pass, then from the source
-  assign src_valid = harq_pass_r ? i_hrd_beat_valid : i_load_beat_valid;
+  assign src_valid = harq_pass_r ? hrd_beat_valid : load_beat_valid;
   always_comb begin
     if (harq_pass_r) begin
-      src_data   = i_hrd_beat.data;
-      src_err    = i_hrd_beat.err;
-      src_parity = i_hrd_beat.parity;
+      src_data   = hrd_beat.data;
+      src_err    = hrd_beat.err;
+      src_parity = hrd_beat.parity;
     end else begin
-      src_data   = i_load_beat.data;
-      src_err    = i_load_beat.err;
-      src_parity = i_load_beat.parity;
+      src_data   = load_beat.data;
+      src_err    = load_beat.err;
+      src_parity = load_beat.parity;
     end
   end
 
@@ -343,7 +383,7 @@ module wfec_ratedm
   assign fill_cycle = fill_active_r && state_r == RDM_INIT;
   assign o_buf_cancel = stop_now && !fill_cycle;
 
-  assign raw_beat_err = (state_r == RDM_RAW) && raw_ready && i_load_beat_valid && i_load_beat.err;
+  assign raw_beat_err = (state_r == RDM_RAW) && raw_ready && load_beat_valid && load_beat.err;
   assign stop_now = (state_r != RDM_IDLE && state_r != RDM_STOP) &&
       (i_flush || parity_hit || beat_err && gen_valid || raw_beat_err ||
        (i_load_done && i_load_err) || (i_hrd_done && i_hrd_err));
@@ -405,7 +445,7 @@ module wfec_ratedm
         end
       end
       RDM_STOP: begin
-        if (!load_busy_nxt && !hrd_busy_nxt) begin
+        if (!load_busy_nxt && !hrd_busy_nxt && !load_beat_valid_nxt && !hrd_beat_valid_nxt) begin
           state_nxt = RDM_IDLE;
           done_nxt  = 1'b1;
         end
@@ -502,9 +542,10 @@ module wfec_ratedm
   );
 
   assign o_load_raw = o_load_req_valid && raw_r;
-  assign o_load_beat_ready = (state_r == RDM_STOP) || ((state_r == RDM_RAW) && raw_ready) ||
+  // a stop empties both skid buffers, also one still holding a beat after its client's done
+  assign load_beat_ready = (state_r == RDM_STOP) || ((state_r == RDM_RAW) && raw_ready) ||
       ((state_r == RDM_STREAM) && !harq_pass_r && gen_beat && grp_can_load);
-  assign o_hrd_beat_ready = (state_r == RDM_STOP) && hrd_busy_r ||
+  assign hrd_beat_ready = (state_r == RDM_STOP) ||
       ((state_r == RDM_STREAM) && harq_pass_r && gen_beat && grp_can_load);
 
   // information bits for the encoders
@@ -518,8 +559,8 @@ module wfec_ratedm
       .i_k         (i_job.k),
       .i_stop      (stop_now || state_r != RDM_RAW),
       .o_done      (raw_done),
-      .i_beat_valid(i_load_beat_valid),
-      .i_beat      (i_load_beat.data),
+      .i_beat_valid(load_beat_valid),
+      .i_beat      (load_beat.data),
       .o_beat_ready(raw_ready),
       .o_req       (raw_req)
   );
@@ -569,7 +610,7 @@ module wfec_ratedm
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_job, i_load_beat, i_hrd_beat, load_issued, hrd_issued};
+  assign unused_inputs = ^{i_job, load_beat, hrd_beat, load_issued, hrd_issued};
 
 `ifndef SYNTHESIS
   wfec_ratedm_start_idle :
@@ -601,6 +642,19 @@ module wfec_ratedm
   // the raw bits write only in their state, where the stop withdraws them
   wfec_ratedm_raw_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) raw_req.en |-> state_r == RDM_RAW);
+
+  // nothing of an earlier job is held between jobs
+  wfec_ratedm_idle_no_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == RDM_IDLE) |-> !load_beat_valid && !hrd_beat_valid);
+
+  // beats are taken only while their client has a request out
+  wfec_ratedm_load_beat_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_beat_valid && o_load_beat_ready |-> load_busy_r);
+  wfec_ratedm_hrd_beat_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hrd_beat_valid && o_hrd_beat_ready |-> hrd_busy_r);
 
   // rmw passes need a circular buffer longer than the ram pipelines
   wfec_ratedm_ncb_floor :
