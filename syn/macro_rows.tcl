@@ -32,8 +32,10 @@ foreach pair $macros {
     set y [expr {[$core yMax] - $height}]
     set orient R0
   }
-  place_macro -macro_name [$inst getName] -location [list [expr {double($x) / $dbu}] \
-    [expr {double($y) / $dbu}]] -orientation $orient
+  $inst setPlacementStatus PLACED
+  $inst setOrient $orient
+  $inst setLocation $x $y
+  $inst setPlacementStatus FIRM
   set x [expr {$x + $width + $gap}]
   incr index
 }
