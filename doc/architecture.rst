@@ -443,7 +443,10 @@ second entry is free, so ``o_load_beat_ready`` and ``o_hrd_beat_ready`` leave
 the unit straight from flops and not from the key compare of the combining
 buffers. A skid buffer passes one beat a cycle and adds one cycle of latency.
 Its entries hold the beat with its ``err`` and ``parity`` flags unchanged and
-no parity bit of their own, as in the other small flop queues.
+no parity bit of their own, as in the other small flop queues. A client's done
+that arrives while its skid buffer still holds beats is registered with its
+error and response and acts only once that skid buffer is empty. The flags of
+the beats ahead of it are then seen before its error.
 
 Each combining buffer closes slices of eight entries of one word and lane and
 queues them for the load port. A slice whose positions have already been

@@ -101,6 +101,20 @@ module wfec_ratedm
   dma_rd_beat_t hrd_beat;
   logic hrd_beat_ready;
 
+  // client dones held behind their beats
+  logic load_held_r, load_held_nxt;
+  logic load_held_err_r;
+  logic [1:0] load_held_resp_r;
+  logic load_done;
+  logic load_done_err;
+  logic [1:0] load_done_resp;
+  logic hrd_held_r, hrd_held_nxt;
+  logic hrd_held_err_r;
+  logic [1:0] hrd_held_resp_r;
+  logic hrd_done;
+  logic hrd_done_err;
+  logic [1:0] hrd_done_resp;
+
   // harq combining runs a first pass over the stored values from position 0
   logic harq_pass_r, harq_pass_nxt;
   logic pass_end;
@@ -250,6 +264,39 @@ module wfec_ratedm
       .o_valid_next(hrd_beat_valid_nxt)
   );
 
+  // A done can arrive while beats of its request still wait in the skid buffer. It is held with
+  // its response until the skid buffer is empty, so an error on an earlier beat is seen first.
+  assign load_held_nxt = (load_held_r || i_load_done) && load_beat_valid;
+  assign hrd_held_nxt  = (hrd_held_r || i_hrd_done) && hrd_beat_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_held_r <= 1'b0;
+      hrd_held_r  <= 1'b0;
+    end else begin
+      load_held_r <= load_held_nxt;
+      hrd_held_r  <= hrd_held_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_done) begin
+      load_held_err_r  <= i_load_err;
+      load_held_resp_r <= i_load_resp;
+    end
+    if (i_hrd_done) begin
+      hrd_held_err_r  <= i_hrd_err;
+      hrd_held_resp_r <= i_hrd_resp;
+    end
+  end
+
+  assign load_done = (load_held_r || i_load_done) && !load_beat_valid;
+  assign load_done_err = load_held_r ? load_held_err_r : i_load_err;
+  assign load_done_resp = load_held_r ? load_held_resp_r : i_load_resp;
+  assign hrd_done = (hrd_held_r || i_hrd_done) && !hrd_beat_valid;
+  assign hrd_done_err = hrd_held_r ? hrd_held_err_r : i_hrd_err;
+  assign hrd_done_resp = hrd_held_r ? hrd_held_resp_r : i_hrd_resp;
+
   // beats come from the harq buffer in the first pass, then from the source
   assign src_valid = harq_pass_r ? hrd_beat_valid : load_beat_valid;
   always_comb begin
@@ -386,7 +433,7 @@ module wfec_ratedm
   assign raw_beat_err = (state_r == RDM_RAW) && raw_ready && load_beat_valid && load_beat.err;
   assign stop_now = (state_r != RDM_IDLE && state_r != RDM_STOP) &&
       (i_flush || parity_hit || beat_err && gen_valid || raw_beat_err ||
-       (i_load_done && i_load_err) || (i_hrd_done && i_hrd_err));
+       (load_done && load_done_err) || (hrd_done && hrd_done_err));
   // The end of the harq pass is formed without the stop: a stop in the same cycle decides the
   // state, drops the load request of the second pass and leaves nothing else that is read.
   assign pass_end = (state_r == RDM_STREAM) && harq_pass_r && !gen_more && !grp_valid_nxt;
@@ -399,15 +446,15 @@ module wfec_ratedm
     err_detail_nxt = err_detail_r;
     done_nxt       = 1'b0;
 
-    if (i_load_done && i_load_err &&
+    if (load_done && load_done_err &&
         (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_LOAD)) begin
       err_nxt        = ERR_BUS;
-      err_detail_nxt = {2'b00, i_load_resp, CLI_LOAD};
+      err_detail_nxt = {2'b00, load_done_resp, CLI_LOAD};
     end
-    if (i_hrd_done && i_hrd_err &&
+    if (hrd_done && hrd_done_err &&
         (err_r == ERR_NONE || err_r == ERR_BUS && err_detail_r[3:0] == CLI_HARQ_RD)) begin
       err_nxt        = ERR_BUS;
-      err_detail_nxt = {2'b00, i_hrd_resp, CLI_HARQ_RD};
+      err_detail_nxt = {2'b00, hrd_done_resp, CLI_HARQ_RD};
     end
 
     case (state_r)
@@ -461,8 +508,8 @@ module wfec_ratedm
         if (parity_hit) begin
           err_nxt        = ERR_PARITY;
           err_detail_nxt = 8'(GRP_LLR_SYS) + 8'(parity_ram);
-        end else if ((beat_err && gen_valid || raw_beat_err) && !(i_load_done && i_load_err) &&
-                     !(i_hrd_done && i_hrd_err)) begin
+        end else if ((beat_err && gen_valid || raw_beat_err) && !(load_done && load_done_err) &&
+                     !(hrd_done && hrd_done_err)) begin
           if (src_parity) begin
             err_nxt        = ERR_PARITY;
             err_detail_nxt = 8'(GRP_DMA);
@@ -499,13 +546,16 @@ module wfec_ratedm
   assign load_enable = (state_r == RDM_INIT || state_r == RDM_STREAM || state_r == RDM_RAW);
   assign hrd_enable = (state_r == RDM_INIT || state_r == RDM_STREAM);
 
+  // A held done keeps the stop from flushing its client. The DMA has already ended that request
+  // and would answer a flush with a second done.
+
   wfec_ratedm_client u_load (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_start    (job_start),
       .i_request  (load_request),
       .i_stop     (stop_now),
-      .i_halt     (state_r == RDM_STOP),
+      .i_halt     (state_r == RDM_STOP && !load_held_r),
       .o_pending  (req_pending_r),
       .o_busy     (load_busy_r),
       .o_busy_next(load_busy_nxt),
@@ -516,7 +566,7 @@ module wfec_ratedm
       .o_req_valid(o_load_req_valid),
       .o_req      (o_load_req),
       .i_req_ready(i_load_req_ready),
-      .i_done     (i_load_done),
+      .i_done     (load_done),
       .o_flush    (o_load_flush)
   );
 
@@ -526,7 +576,7 @@ module wfec_ratedm
       .i_start    (job_start),
       .i_request  (hrd_request),
       .i_stop     (stop_now),
-      .i_halt     (state_r == RDM_STOP),
+      .i_halt     (state_r == RDM_STOP && !hrd_held_r),
       .o_pending  (hrd_pending_r),
       .o_busy     (hrd_busy_r),
       .o_busy_next(hrd_busy_nxt),
@@ -537,7 +587,7 @@ module wfec_ratedm
       .o_req_valid(o_hrd_req_valid),
       .o_req      (o_hrd_req),
       .i_req_ready(i_hrd_req_ready),
-      .i_done     (i_hrd_done),
+      .i_done     (hrd_done),
       .o_flush    (o_hrd_flush)
   );
 
@@ -655,6 +705,21 @@ module wfec_ratedm
   wfec_ratedm_hrd_beat_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_hrd_beat_valid && o_hrd_beat_ready |-> hrd_busy_r);
+
+  // a done is held only behind a beat of its own request, and never past the job
+  wfec_ratedm_load_held_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_held_r |-> $past(load_beat_valid));
+  wfec_ratedm_hrd_held_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hrd_held_r |-> $past(hrd_beat_valid));
+  wfec_ratedm_load_held_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_held_r |-> load_busy_r && !i_load_done);
+  wfec_ratedm_hrd_held_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hrd_held_r |-> hrd_busy_r && !i_hrd_done);
+  wfec_ratedm_idle_no_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == RDM_IDLE) |-> !load_held_r && !hrd_held_r);
 
   // rmw passes need a circular buffer longer than the ram pipelines
   wfec_ratedm_ncb_floor :
