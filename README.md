@@ -169,11 +169,11 @@ issues.
 | line and branch coverage of `rtl/`, both top-level suites, second seeds and unit testbenches | at least 90 % each | 99.5 % of lines, 98.1 % of branch arms (engine 99.8 % and 98.9 %, demodulator 99.3 % and 97.0 %), 191 of 191 functional points hit (142 of the engine, 49 of the demodulator); the code never run is listed with reasons in `doc/coverage.rst` | `make coverage` |
 | mutants, every unit of both blocks | each killed, proved equivalent or waived (at most two waived) | engine: 36 rows, 31 killed, 3 proved equivalent (m28, m31, m34), 2 waived (m04, m10), none survived; demodulator: 38 rows (m38 to m77 without m46 and m51), 37 killed, m77 proved equivalent, none waived, none survived. `doc/test_plan.rst` gives the rows by unit and the particular case or check that kills some of them | `make mutants` |
 | `formal/vit` 16-state spread check to depth 8 (task `bmc4`), alone | outside CI, which must finish within 100 minutes on two cores | 878 s (759 s of process time). With it `make formal` took 38.5 minutes on two busy cores, and without it 7.3 minutes in `.ci/run` on two cores beside ram-map and coverage. Measured on an earlier tree and not on this one | `make formal-long`, `make formal` |
-| CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | this RTL in a clean clone with an empty HOME, beside a layout run on six threads, on a tree with six fewer demodulator race cases and a part path check (48 s) that this tree does not have: lint 19 s, test 334 s, elab 67 s, ram-map 145 s, coverage 877 s, mutants 2,333 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 3,355 s beside them, 3,831 s in all, every target passed | `.ci/run` |
-| CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | this tree in a clean clone with an empty HOME, beside a layout run on the other six cores: lint 8 s, test 443 s, elab 39 s, ram-map 283 s, coverage 1,036 s, mutants 2,887 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 4,206 s beside them, 4,698 s (78 minutes) in all, every target passed | `.ci/run` |
+| CI, `.ci/run` on this machine (8 cores) | about 10 minutes for lint, test and elab, about 40 minutes in all | this RTL in a clean clone with an empty HOME, beside two layout runs on two threads each: lint 9 s, test 211 s, elab 72 s, ram-map 80 s, coverage 535 s, mutants 1,709 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 2,324 s beside them, 2,621 s in all, every target passed | `.ci/run` |
+| CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | an earlier tree, before the rate de-matcher's skid buffers and their unit testbench, in a clean clone with an empty HOME, beside a layout run on the other six cores: lint 8 s, test 443 s, elab 39 s, ram-map 283 s, coverage 1,036 s, mutants 2,887 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 4,206 s beside them, 4,698 s (78 minutes) in all, every target passed | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | not measured after placement on this RTL. Synthesized on two threads in 707 s: 335,552 cells (32,169 flops), 9.89 mm2, 82 SRAM macros, worst setup slack +2.148 ns on the synthesized netlist (TNS 0), from `u_iter` into `u_siso` through a buffer with 338 loads that placement repair has not yet split. The global placement of 340,000 cells was not run, because it did not finish in an hour on three threads on an earlier tree. On an earlier tree, placed: -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf`, then `wfec_vit` (-1.502 ns), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns) | `make synth` (synthesis and its timing step) |
-| layout per part, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not met. `wfec_siso` and `rest_cd` are routed with no DRC and meet setup at both corners, and miss hold at the fast corner by 0.227 ns and 0.299 ns on their outputs to other parts (`rest_cd` also by 0.031 ns at the slow corner). `vit_rest` and `rest_rl` stopped in global routing, and `vit_metric` and `rest_ie` were not laid out on this RTL; see known issues | `make pnr`, `make pnr-report` |
-| gate-level check of this RTL's `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset. The routed netlists of `wfec_siso` (`tc_k40`, `tc_m64_m68_m416`) and `rest_cd` (`tc_k40`, `cc_k40`) pass in the engine, each with its reset check | `make gls`, `make gls GLS_PART=<part>` |
+| layout per part, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not met. `vit_rest` passes: routed with no DRC, setup +0.725 ns and hold +0.055 ns at worst. `rest_cd` is routed with no DRC and misses hold at the fast corner by 0.058 ns on one output to another part. `wfec_siso`, `vit_metric` and `rest_ie` did not finish detailed routing and miss setup after global routing, and `rest_rl` stopped in global routing; see known issues | `make pnr`, `make pnr-report` |
+| gate-level check of this RTL's `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset. The routed netlists of earlier layouts of `wfec_siso` (`tc_k40`, `tc_m64_m68_m416`) and `rest_cd` (`tc_k40`, `cc_k40`) pass in the engine, each with its reset check | `make gls`, `make gls GLS_PART=<part>` |
 
 The demodulator's figures, against the targets of its plan:
 
@@ -205,64 +205,59 @@ of every job is printed in the test logs.
 Each line is a miss, a weakness or a part not yet done, with its reason. None
 is a known data corruption or hang.
 
-- The layout is not signed off. `make pnr` lays the engine out in six parts
-  of at most about 60,000 cells after the floorplan (`syn/README.md`):
-  `wfec_siso` whole, `wfec_vit` as its metric array with the best state search
-  (`vit_metric`) and the rest of the unit (`vit_rest`), and the rest of the
-  engine at `WFEC_KMAX` = 2048 as `rest_cd` (controller and DMA), `rest_rl`
-  (rate de-matcher and LLR buffer) and `rest_ie` (turbo sequencer,
-  interleaver and encoders), each with the top level's merges into its units.
-  The runs on this RTL and these constraints, on six threads (the second
-  `vit_rest` attempt on two), with the figures of `make pnr-report`, are
-  these.
+- The layout is not signed off, and `make pnr` fails. It lays the engine out
+  in six parts (`syn/README.md`): `wfec_siso` whole, `wfec_vit` as its metric
+  array with the best state search (`vit_metric`) and the rest of the unit
+  (`vit_rest`), and the rest of the engine at `WFEC_KMAX` = 2048 as `rest_cd`
+  (controller and DMA), `rest_rl` (rate de-matcher and LLR buffer) and
+  `rest_ie` (turbo sequencer, interleaver and encoders), each with the top
+  level's merges into its units. The latest runs used this flow (the hold
+  guard, the row cut and the two macro rows of `vit_rest`), five side by side
+  on two or three threads each. `rest_rl` ran on the RTL before the rate
+  de-matcher's skid buffers, with a trial core utilization of 25 %, and no
+  layout has been run on the RTL since those buffers. The figures of
+  `make pnr-report` where a run finished, and of the flow's global-route
+  report (`5_global_route.rpt`) where it did not, are these.
 
-  | part | cells after floorplan, routed | macros | routing | setup slack, slow and fast | hold slack, slow and fast |
+  | part | cells after floorplan | macros | how far the run got | worst setup slack, slow corner | hold slack, slow and fast |
   |---|---|---|---|---|---|
-  | `wfec_siso` | 42,898, 55,198 | 20 | every net, no DRC or antenna violation | +1.192 ns, +3.912 ns | +0.681 ns, -0.227 ns (35 outputs, TNS -3.22 ns) |
-  | `rest_cd` | 47,289, 67,793 | 4 | every net, no DRC or antenna violation | +0.380 ns, +3.876 ns | -0.031 ns (1 SRAM data pin), -0.299 ns (2,498 outputs, TNS -465.86 ns) |
-  | `vit_rest` | 8,906, not routed | 10 | global routing stopped with GRT-0116 | not timed | not timed |
-  | `rest_rl` | 47,877, not routed | 24 | global routing stopped with GRT-0116 | -2.67 ns after clock-tree synthesis (slow) | not timed |
+  | `wfec_siso` | 42,898 | 20 | detailed routing stopped after four hours, 36,968 violations left at its third optimization pass | -0.56 ns after global routing, from `fwd_pos_r` to an input of the window store's SRAM | not timed after routing |
+  | `vit_metric` | 66,921 | 0 | detailed routing stopped after four hours, 31,151 violations left at its third optimization pass | -1.42 ns after global routing (TNS -78.6 ns), on the decision outputs `o_dec` | not timed after routing |
+  | `vit_rest` | 8,906 (13,008 routed) | 10 | every net routed, no DRC or antenna violation; passes `make pnr-report` | +0.725 ns (fast +3.745 ns) | +0.236 ns, +0.055 ns |
+  | `rest_cd` | 47,289 (70,653 routed) | 4 | every net routed, no DRC or antenna violation | +0.017 ns (fast +3.636 ns) | +0.230 ns, -0.058 ns on the output `u_vit_i_wb_job[231]` |
+  | `rest_rl` | 47,877 | 24 | global routing still overflowing after four hours of extra iterations, stopped | -3.15 ns after clock-tree synthesis, on the HARQ read beat ready (RTL before the skid buffers) | not timed |
+  | `rest_ie` | 57,058 | 1 | detailed routing stopped after four hours, 19,930 violations left at its third optimization pass | -0.51 ns after global routing, from the input `u_siso_o_out_tag[13]` to the register `o_hard_addr` of `u_iter` | not timed after routing |
 
-  `vit_metric` and `rest_ie` have not been laid out on this RTL, because the
-  runs above took the time available. `wfec_siso`, `rest_cd` and
-  `vit_rest` have each had two attempts and `rest_rl` one, and all four are
-  listed as misses.
+  `wfec_siso`, `vit_rest`, `rest_cd` and `rest_rl` have had two or more
+  attempts, and `vit_metric` and `rest_ie` one each on this RTL. The hold
+  guard of 0.5 ns took the fast-corner hold miss of `rest_cd` on its outputs
+  from -0.299 ns to -0.058 ns, so the estimated and the extracted clock trees
+  of that part differ by about 0.56 ns. A larger guard is the next step.
 
-  The hold misses at the fast corner lie on outputs to other parts, which
-  must hold for 1.0 ns after the clock edge. The routed clock trees reach the
-  output registers about 0.7 ns after the edge at the fast corner. The flow's
-  hold repair works on estimated parasitics, with which the outputs of
-  `rest_cd` have +0.198 ns of hold slack at the fast corner (checked on the
-  routed database). The extracted parasitics of the routed design put them
-  0.5 ns earlier, and nothing repairs hold after detailed routing. `wfec_siso`
-  also skips the repair after global routing (next item). The miss of
-  `rest_cd` at the slow corner is one input of an SRAM macro in the DMA's
-  load buffer.
+  The setup misses of `vit_metric` and `rest_ie` lie on paths between
+  parts. The decisions `o_dec` of `wfec_vit_metric` are formed from the
+  branch metric registers of the group through the add-compare-select without
+  a register, and reach the port 7.42 ns after the clock edge against the
+  6.0 ns that a port between parts allows. Registering them, with the
+  survivor RAM's write address delayed to match, is the proposed fix. In
+  `rest_ie` the output tag of `wfec_siso`, which arrives half a period after
+  the edge, goes through the sequencer's address logic to a register. The
+  miss of `wfec_siso` lies inside the unit, on a path into an SRAM input. None
+  of these was changed in this RTL.
 
-  `vit_rest` stopped in global routing with 71 overflowed edges, at 7 % of
-  the routing resources, in the gcells beside the pins of the LLR buffer
-  response (`i_buf_rsp`). The cut's ports sit on every track of the die edge
-  (`PLACE_PINS_ARGS` in `config.mk`), so that bus enters the die densely.
-  A second attempt with 50 um of macro halo, as `wfec_siso` has, overflowed
-  129 edges in the same place, so the halo stays at 20 um.
+  `rest_rl` keeps overflowing in global routing at 25 % utilization, on a die
+  of 9 mm2 where the macro placer scattered the 24 macros of the LLR buffer
+  over the whole core. Its beat readies now leave `wfec_ratedm` from the skid
+  buffers' flops, which removes the paths of its setup miss, but that has not
+  been laid out. A floorplan like that of `vit_rest`, with the macros in rows
+  whose pin edges face the logic, is the next step.
 
-  `rest_rl` stopped in global routing with 2,501 overflowed edges at 28 % of
-  the routing resources (11.4 m of wire, against 3.7 m for `rest_cd`), most
-  of it on the nets between the 24 macros of the LLR buffer and the wide
-  request ports of the sequencer, the encoder and the Viterbi unit. After
-  clock-tree synthesis it missed setup by 2.67 ns at the slow corner (TNS
-  -5.76 ns) on the load beat ready (`o_load_beat_ready` of `wfec_ratedm`),
-  which leaves the part 8.67 ns after the clock edge against the 6.0 ns that
-  a port between parts allows. It is formed from the combining buffers' key
-  registers through their key compare without a register, so the part cannot
-  meet its port budget until that output is registered or the compare
-  shortened.
-
-  The flow's final report of `wfec_siso` stopped with PSM-0069, because 220
-  fill cells in a 40 um gap between two macros have no connection to VSS. Its
-  final timing was taken on the routed database with the constraints of the
-  fill step. The routed netlists of `wfec_siso` and `rest_cd` pass
-  `make gls GLS_PART=<part>`.
+  Detailed routing sets the length of a run. With five parts side by side on
+  eight cores, `rest_cd` spent 3.7 hours in it, and `wfec_siso`,
+  `vit_metric` and `rest_ie` had not finished it when they were stopped to
+  free the machine. `vit_metric` is larger than the other parts, and a run
+  of `make pnr` with its defaults (three parts at a time on three threads
+  each) has not been timed.
 - The `wfec_siso` layout skips the flow's repair after global routing, because
   that repair stopped with OpenROAD's GRT-0183 fault in the incremental
   router, and keeps a hold margin of 0.35 ns at clock-tree synthesis to make

@@ -16,8 +16,9 @@ configuration (`config.mk`) and one constraint file (`constraint.sdc`). The make
 | `dmd` | `wfec_dmd_top` | `wfec_dmd` | `make synth-dmd`, whole demodulator, one module per top-level instance |
 | `dmd_<unit>` | `wfec_dmd_<unit>` | `wfec_dmd_<unit>` | `make synth-dmd DMD_UNIT=<unit>`, one demodulator unit alone |
 
-A layout run takes about an hour for 30,000 cells here, so a part must stay below about 60,000
-cells after the floorplan. `wfec_siso` (42,898 cells, 20 macros) is laid out whole. `wfec_vit`
+Detailed routing is the longest stage of a layout run. With five parts side by side on eight
+cores, two or three threads each, `rest_cd` (47,289 cells after the floorplan) spent 3.7 hours in
+it. `wfec_siso` (42,898 cells, 20 macros) is laid out whole. `wfec_vit`
 (75,420 cells and 10 macros, measured whole on an earlier tree and not on this one) is split
 between its metric array with the best state search (`wfec_vit_metric`) and the rest of the
 unit. The metric array's wide buses (every state's metric and start tag) stay inside
@@ -69,10 +70,10 @@ ports counting the clock and the reset and the joins counted in bits.
 |---|---|---|---|---|
 | `rest_cd` | 47,289 | 4 | 8,583 | 6,146 |
 | `rest_rl` | 47,877 | 24 | 7,382 | 3,399 |
-| `rest_ie` | 56,684 | 1 | 7,324 | 5,776 |
+| `rest_ie` | 57,058 | 1 | 7,324 | 5,776 |
 | `vit_rest` | 8,906 | 10 | 2,378 | 0 |
 
-The joins and the row of `rest_ie` were counted on an earlier tree and have not been counted
+The ports and joins of `rest_ie` were counted on an earlier tree and have not been counted
 again on this one.
 
 ## Constraints
@@ -137,8 +138,15 @@ unbuffered at that point. That exception is never read by a layout run.
 
 The core is sized for 40 % utilization, macros included, and keeps 20 um from the die edge
 for the platform's power ring. `vit_rest`, which is mostly macros and has 2,378 ports, is sized
-for 25 % and keeps the pin placer's default spacing of two tracks, because at 40 % with a pin on
-every track the global router overflowed beside the pins of the LLR buffer response.
+for 25 %.
+
+The SRAM macros bring every signal pin out along one short edge. The macro placer stacked the ten
+survivor RAM macros of `vit_rest` in columns, two of them pin edge to pin edge across a 40 um
+channel that could not carry both sets of nets out, and global routing overflowed there.
+`macro_rows.tcl` therefore places them after the macro placer in two rows at the lower and upper
+core edges, the lower row mirrored, so that every pin edge faces the logic in the middle. The
+ports of `vit_rest` keep the pin placer's default spacing and stay off the edges that the rows
+cover.
 
 Macros are placed by the flow's macro placer with a halo of 20 um. The SRAM macros bring their
 pins out along one long edge, and stacked macros route those pins' nets through the halo between
