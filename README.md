@@ -173,7 +173,7 @@ issues.
 | CI, `.ci/run` pinned to two cores of this machine (`taskset -c 0,1`), other runs beside it, so an upper bound | under 100 minutes | an earlier tree, before the rate de-matcher's skid buffers and their unit testbench, in a clean clone with an empty HOME, beside a layout run on the other six cores: lint 8 s, test 443 s, elab 39 s, ram-map 283 s, coverage 1,036 s, mutants 2,887 s (74 rows: 68 killed, 4 proved equivalent, 2 waived), formal 4,206 s beside them, 4,698 s (78 minutes) in all, every target passed | `.ci/run` |
 | whole engine, IHP SG13G2 slow corner, 12.5 ns | no negative setup slack after placement | not measured after placement on this RTL. Synthesized on two threads in 707 s: 335,552 cells (32,169 flops), 9.89 mm2, 82 SRAM macros, worst setup slack +2.148 ns on the synthesized netlist (TNS 0), from `u_iter` into `u_siso` through a buffer with 338 loads that placement repair has not yet split. The global placement of 340,000 cells was not run, because it did not finish in an hour on three threads on an earlier tree. On an earlier tree, placed: -5.183 ns after global placement and repair (TNS -2,245 ns), worst in `wfec_llr_buf`, then `wfec_vit` (-1.502 ns), `wfec_ctrl` (-1.106 ns) and `wfec_ratedm` (-0.356 ns) | `make synth` (synthesis and its timing step) |
 | layout per part, slow corner, 12.5 ns | every net routed, no DRC, no negative setup or hold slack at either corner | not met. `vit_rest` passes: routed with no DRC, setup +0.725 ns and hold +0.055 ns at worst. `rest_cd` is routed with no DRC and misses hold at the fast corner by 0.058 ns on one output to another part. `wfec_siso`, `vit_metric` and `rest_ie` did not finish detailed routing and miss setup after global routing, and `rest_rl` stopped in global routing; see known issues | `make pnr`, `make pnr-report` |
-| gate-level check of this RTL's `make synth` netlist | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset. The routed netlists of earlier layouts of `wfec_siso` (`tc_k40`, `tc_m64_m68_m416`) and `rest_cd` (`tc_k40`, `cc_k40`) pass in the engine, each with its reset check | `make gls`, `make gls GLS_PART=<part>` |
+| gate-level check of the `make synth` netlist of the RTL before the rate de-matcher's skid buffers | `tc_k40` and `cc_k40` pass; every control output known after reset from X | both tests pass in Verilator with the PDK SRAM models; Icarus from X shows every control output known for 64 cycles after reset. The routed netlists of earlier layouts of `wfec_siso` (`tc_k40`, `tc_m64_m68_m416`) and `rest_cd` (`tc_k40`, `cc_k40`) pass in the engine, each with its reset check | `make gls`, `make gls GLS_PART=<part>` |
 
 The demodulator's figures, against the targets of its plan:
 
